@@ -1,0 +1,162 @@
+Cooperstown-GNSS architecture
+=============================
+
+Cooperstown-GNSS takes complex baseband samples from one or two bands, searches
+them for satellites with a prediction-compensated matched filter, tracks the
+satellites on time-multiplexed correlator lanes, and writes measurements exact
+to the sample into memory. Flight software gives it prediction segments,
+assistance bits and codes, and reads records back. This page explains how the
+pieces fit, as we would to a new colleague. What software and the testbench see
+is specified in the interface specification.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+   band ports --> cpg_fe --+--> cpg_corr (rings, lanes, NCOs) --dumps--> cpg_loop
+    (fe_clk)      counts   |       ^   mailbox, corrections  <---------------+
+                           |       |                                         |
+                           |    cpg_pred (segments)   cpg_chan (states) <----+
+                           |       snapshots --> cpg_meas --records--+
+                           +--> cpg_acq (search slots) --results-----+--> cpg_bus --> AXI4 master
+   cpg_time: count, epochs, time, PPS, events      registers, irq <--+    AXI4-Lite slave
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Holds
+   * - cpg_fe
+     - band capture on ``fe_clk``, the clock-crossing FIFO with the receiver
+       count, the core-side tracking streams, PPS pin and event tagging
+   * - cpg_time
+     - epochs, receiver time and steering, PPS targets, event tags, time break
+   * - cpg_pred
+     - the next prediction segments of every target, fetched from memory
+   * - cpg_gen
+     - code memory, C/A fill engine, target configuration, and the NCO
+       arithmetic modules that lanes, slots and the handover engine instantiate
+   * - cpg_corr
+     - sample rings, block metadata, lanes, channel contexts
+   * - cpg_loop
+     - per-channel loop state, discriminators, filters, lock, C/N0, bit sync,
+       data wipe, the correction table
+   * - cpg_chan
+     - channel state machines, commands, the command mailbox, handover
+   * - cpg_meas
+     - record assembly and the record store
+   * - cpg_acq
+     - the two search slots, the shared matched filter and the post-processing
+   * - cpg_bus
+     - AXI4-Lite slave, global registers, interrupts, ring table, DMA reader and
+       writer
+
+The build parameter ``L5_EN`` of ``cpg_core`` selects the L1/L5 build. Both top
+modules are thin shells around the core.
+
+How the units talk
+------------------
+
+We kept the internal interfaces few and uniform, so that units could be built
+and tested alone.
+
+* Registers. The bus decodes the AXI4-Lite address by region and forwards one
+  request at a time to the unit that owns it. The unit answers with one pulse
+  carrying read data and an error flag. A unit owns its registers and tables,
+  and nothing else writes them.
+* Lookups. A table that another unit reads is served through a lookup port by
+  its only writer: segments by cpg_pred, target configuration and code words by
+  cpg_gen, loop corrections by cpg_loop, commands by cpg_chan. The reader sends a
+  key and gets one answer, in order.
+* DMA clients. Units that read rings (segments, assistance) or write them
+  (records, results, maps) ask the bus per ring. The bus owns the ring table, so
+  head and tail have one writer each: software for the producer side of an input
+  ring and the consumer side of an output ring, hardware for the other.
+* Interrupts. Each unit pulses its own status bits, and the bus keeps the
+  status register.
+
+Clocks and resets
+-----------------
+
+``clk`` runs everything but the capture side, which runs on ``fe_clk``. Both
+bands come from one front end on one sampling clock, so one FIFO entry carries
+the samples of both bands for one receiver count. The crossings are the sample
+FIFO, the event-tag FIFO and the PPS handshake, all behind the synchronizer and
+FIFO wrappers. Each reset is synchronized into the other domain as well, so the
+FIFO resets as one unit. A core reset keeps receiver time, because the count
+lives in the front end. A front-end reset restarts the count and becomes a time
+break that stops every channel and search.
+
+Samples and blocks
+------------------
+
+The core turns each band into a tracking stream with a gapless index. L1 pairs
+are summed into 20.46 Msps, L5 stays at 40.92 Msps. A gap in the count (FIFO
+overflow or a missing sample) becomes samples of value zero flagged as missing,
+so every NCO keeps stepping with the count and the blocks holding them are
+marked invalid. A block is 1024 tracking samples aligned to the index, so block
+boundaries depend only on the count and never on scheduling.
+
+NCOs
+----
+
+Every NCO steps once per tracking sample with the rules of the interface
+specification. We chose widths that leave nothing truncated inside a piece
+(phase adds the whole frequency fraction, and the rate is shifted once to the
+frequency LSB), which makes the closed form exact. That is what lets the
+handover engine jump thousands of blocks and land on the same bits a lane
+would have reached sample by sample. The carrier frequency is split into a
+prediction part, reloaded at segment switches, and an offset part that carries
+the handover bin and the loop's corrections across every switch.
+
+The replica is not a hard-limited chip sign. Samples that straddle a chip edge
+get a weight in 32nds for the share past the edge, so the early-minus-late
+discriminator sees delays finer than a sample even at zero Doppler, where the
+code never slides across the sample grid.
+
+Tracking
+--------
+
+Lanes are fixed to channels (12 L1 channels each for lanes 0 and 1, 6 L5
+channels each for lanes 2 and 3). When a block is complete in the ring, a lane
+takes its channels in turn: it reads the command mailbox and the correction
+table, loads the context, runs 1024 samples at one per cycle, and stores the
+context back. The mailbox and the correction table are read only at context
+load and never written by the lane, so a command or correction that arrives
+while the channel is in the lane is never lost. Each start takes a new run
+number, and the loop and the lane ignore dumps and corrections of an older run.
+
+A correction from a dump in block ``k`` takes effect at the start of block
+``k + 2``. With a lane at 72.5% load, one block of latency is spent waiting for
+the ring and the lane, and the loop has the next block to compute.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Need
+     - Capacity
+     - Load
+   * - L1 lanes
+     - 24 x 20.46 Msps
+     - 2 x 360 M samples/s
+     - 68.2%, at most 72.5% with 64 cycles of context overhead per channel-block
+   * - L5 lanes
+     - 12 x 40.92 Msps
+     - 2 x 360 M samples/s
+     - 68.2%, at most 72.5%
+   * - matched filter
+     - 180,048 cycles per ms for an L5 and an L1 search
+     - 360,000 cycles per ms
+     - 50%
+   * - loop
+     - up to 36 dumps per block period
+     - one dump per 64 cycles
+     - under 15%
