@@ -1,0 +1,155 @@
+// Assertions for cpg_fifo_async
+module cpg_fifo_async_chk #(
+    parameter WIDTH      = 8,
+    parameter DEPTH_LOG2 = 4
+) (
+    input                s_clk,
+    input                s_valid,
+    input                s_ready,
+    input [   WIDTH-1:0] s_data,
+    input                s_reset_active,
+    input                s_clear,
+    input [DEPTH_LOG2:0] s_wr_bin_reg,
+    input [DEPTH_LOG2:0] s_wr_gray_reg,
+    input [DEPTH_LOG2:0] s_rd_gray,
+    input                m_clk,
+    input                m_valid,
+    input                m_ready,
+    input [   WIDTH-1:0] m_data,
+    input                m_reset_active,
+    input                m_clear,
+    input [DEPTH_LOG2:0] m_rd_bin_reg,
+    input [DEPTH_LOG2:0] m_rd_gray_reg,
+    input [DEPTH_LOG2:0] m_wr_gray
+);
+
+  localparam PTR_W = DEPTH_LOG2 + 1;
+  localparam DEPTH = 1 << DEPTH_LOG2;
+
+  function automatic [PTR_W-1:0] gray_to_bin(input [PTR_W-1:0] gray);
+    integer i;
+    begin
+      gray_to_bin[PTR_W-1] = gray[PTR_W-1];
+      for (i = PTR_W - 2; i >= 0; i = i - 1) begin
+        gray_to_bin[i] = gray_to_bin[i+1] ^ gray[i];
+      end
+    end
+  endfunction
+
+  function automatic [PTR_W-1:0] bin_to_gray(input [PTR_W-1:0] bin);
+    bin_to_gray = bin ^ (bin >> 1);
+  endfunction
+
+  // $past has no history on the first edge
+  reg s_past_valid = 1'b0;
+  reg m_past_valid = 1'b0;
+
+  always @(posedge s_clk) s_past_valid <= 1'b1;
+  always @(posedge m_clk) m_past_valid <= 1'b1;
+
+  // Occupancy as each side sees it
+  wire [PTR_W-1:0] s_used = s_wr_bin_reg - gray_to_bin(s_rd_gray);
+  wire [PTR_W-1:0] m_used = gray_to_bin(m_wr_gray) - m_rd_bin_reg;
+
+  // Write side
+  s_stall_held :
+  assert property (@(posedge s_clk)
+      s_valid && !s_ready && !s_reset_active |=> s_reset_active || (s_valid && $stable(
+      s_data
+  )))
+  else $error("s_valid dropped or s_data changed while stalled");
+
+  s_ready_in_reset :
+  assert property (@(posedge s_clk) s_reset_active |-> !s_ready)
+  else $error("s_ready while the FIFO is held in reset");
+
+  s_push_not_full :
+  assert property (@(posedge s_clk) s_valid && s_ready |-> s_used < DEPTH)
+  else $error("write into a full FIFO");
+
+  s_used_range :
+  assert property (@(posedge s_clk) !s_reset_active |-> s_used <= DEPTH)
+  else $error("write side occupancy %0d over the depth", s_used);
+
+  s_gray_code :
+  assert property (@(posedge s_clk) !s_reset_active |-> s_wr_gray_reg == bin_to_gray(s_wr_bin_reg))
+  else $error("write pointer Gray and binary forms disagree");
+
+  s_gray_step :
+  assert property (@(posedge s_clk) s_past_valid && !$isunknown(
+      $past(s_wr_gray_reg)
+  ) && !$past(
+      s_clear
+  ) |-> $countones(
+      s_wr_gray_reg ^ $past(s_wr_gray_reg)
+  ) <= 1)
+  else $error("write pointer changed more than one bit");
+
+  // A clear that moves a pointer must find the other side held, or that side
+  // could sample a multi-bit jump
+  s_clear_safe :
+  assert property (@(posedge s_clk) s_clear && s_wr_gray_reg != 0 |-> m_reset_active)
+  else $error("write pointer cleared while the read side runs");
+
+  // Read side
+  m_stall_held :
+  assert property (@(posedge m_clk) m_valid && !m_ready |=> m_reset_active || (m_valid && $stable(
+      m_data
+  )))
+  else $error("m_valid dropped or m_data changed while stalled");
+
+  m_valid_in_reset :
+  assert property (@(posedge m_clk) m_reset_active |-> !m_valid)
+  else $error("m_valid while the FIFO is held in reset");
+
+  m_pop_not_empty :
+  assert property (@(posedge m_clk) m_valid && m_ready |-> m_used > 0)
+  else $error("read from an empty FIFO");
+
+  m_used_range :
+  assert property (@(posedge m_clk) !m_reset_active |-> m_used <= DEPTH)
+  else $error("read side occupancy %0d over the depth", m_used);
+
+  m_gray_code :
+  assert property (@(posedge m_clk) !m_reset_active |-> m_rd_gray_reg == bin_to_gray(m_rd_bin_reg))
+  else $error("read pointer Gray and binary forms disagree");
+
+  m_gray_step :
+  assert property (@(posedge m_clk) m_past_valid && !$isunknown(
+      $past(m_rd_gray_reg)
+  ) && !$past(
+      m_clear
+  ) |-> $countones(
+      m_rd_gray_reg ^ $past(m_rd_gray_reg)
+  ) <= 1)
+  else $error("read pointer changed more than one bit");
+
+  m_clear_safe :
+  assert property (@(posedge m_clk) m_clear && m_rd_gray_reg != 0 |-> s_reset_active)
+  else $error("read pointer cleared while the write side runs");
+
+endmodule
+
+bind cpg_fifo_async cpg_fifo_async_chk #(
+    .WIDTH     (WIDTH),
+    .DEPTH_LOG2(DEPTH_LOG2)
+) u_cpg_fifo_async_chk (
+    .s_clk         (s_clk),
+    .s_valid       (s_valid),
+    .s_ready       (s_ready),
+    .s_data        (s_data),
+    .s_reset_active(s_reset_active),
+    .s_clear       (s_clear),
+    .s_wr_bin_reg  (s_wr_bin_reg),
+    .s_wr_gray_reg (s_wr_gray_reg),
+    .s_rd_gray     (s_rd_gray),
+    .m_clk         (m_clk),
+    .m_valid       (m_valid),
+    .m_ready       (m_ready),
+    .m_data        (m_data),
+    .m_reset_active(m_reset_active),
+    .m_clear       (m_clear),
+    .m_rd_bin_reg  (m_rd_bin_reg),
+    .m_rd_gray_reg (m_rd_gray_reg),
+    .m_wr_gray     (m_wr_gray)
+);
