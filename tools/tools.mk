@@ -1,0 +1,50 @@
+# Tool commands of the flow. The Makefile and scripts/ see only these variables.
+#
+# Templates are filled in by the scripts: {root} the tree being tested, {files}
+# a file list, {top} a top module, {seed}, {args} plusargs, {dir} the run folder,
+# {build} a build folder that tests of one testbench share, {status} a file the
+# simulator writes at the end.
+
+# Simulator (Poppy). A run that did not build leaves "refused" in the status file.
+SIM_TEAM_RUN      = poppy sim --timescale 1ns/1ps -F {files} --top {top} --seed {seed} \
+                    --status {status} --status-ended {args}
+SIM_TEAM_REFUSED  = ^refused
+SIM_TEAM_ERRORS   = ^(ERROR|FATAL):
+
+# A test may also name the team simulator itself
+SIM_POPPY_RUN     = $(SIM_TEAM_RUN)
+SIM_POPPY_REFUSED = $(SIM_TEAM_REFUSED)
+SIM_POPPY_ERRORS  = $(SIM_TEAM_ERRORS)
+
+# Verilator binary build of the same testbench, from random register values.
+# ZERODLY is off because testbench delays come from plusargs.
+SIM_VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps \
+                      --x-assign unique --x-initial unique -Wno-ZERODLY -j 2 \
+                      {root}/lint/waivers.vlt -F {files} --top-module {top} \
+                      -Mdir {build} -o sim
+SIM_VERILATOR_RUN     = {build}/sim +verilator+seed+{seed} +verilator+rand+reset+2 {args}
+SIM_VERILATOR_ERRORS  = ^%(Error|Fatal)
+
+# Lint
+CHECK_VERILATOR_CMD  = verilator --lint-only -Wall {root}/lint/waivers.vlt -F {files} \
+                       --top-module {top}
+CHECK_VERILATOR_FAIL = ^%(Warning|Error)
+CHECK_SLANG_CMD      = slang -q -F {files} --top {top}
+CHECK_SLANG_FAIL     = (warning|error):
+
+# Elaboration check (gatesyn)
+CHECK_ELAB_CMD  = gatesyn lint --top {top} --rules chip --no-latches \
+                  --blackbox cpg_clock_gate -F {files}
+CHECK_ELAB_FAIL = ^ERROR:
+
+export SIM_TEAM_RUN SIM_TEAM_REFUSED SIM_TEAM_ERRORS
+export SIM_POPPY_RUN SIM_POPPY_REFUSED SIM_POPPY_ERRORS
+export SIM_VERILATOR_BUILD SIM_VERILATOR_RUN SIM_VERILATOR_ERRORS
+export CHECK_VERILATOR_CMD CHECK_VERILATOR_FAIL CHECK_SLANG_CMD CHECK_SLANG_FAIL
+export CHECK_ELAB_CMD CHECK_ELAB_FAIL
+
+# Tools the flow needs on PATH
+FLOW_TOOLS = poppy gatesyn verilator slang
+
+VERSION_CMDS = poppy --version; gatesyn --version | head -1; laypnr -version | head -1; \
+               eqcheck --version | head -1; verilator --version; slang --version
