@@ -1,0 +1,82 @@
+# Cooperstown-GNSS build and test flow
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := test
+
+include tools/tools.mk
+include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
+
+PYTHON     ?= python3
+JOBS       ?= $(shell nproc)
+TESTS_ONLY ?=
+
+# Shipped builds as top:file_list
+BUILDS ?= cpg_top_l1:rtl/cpg_l1.f cpg_top_l1l5:rtl/cpg_l1l5.f
+
+# Run folders; give each person working in one tree a folder of their own
+TEST_OUT     ?= build/test
+MUTANT_OUT   ?= build/mutants
+
+CI_STEPS     := lint test elab mutants
+MANIFEST     := $(TEST_OUT)/manifest.tsv
+MUTANT_TABLE ?= dv/mutants.tsv
+MUTANT_UNITS ?= dv/mutants_units.list
+
+# One manifest row per test: name, files, top, plusargs, seed, timeout, simulator
+tab := $(shell printf '\t')
+define newline
+
+
+endef
+test_row = $(strip $(1))$(tab)$(strip $($(1)_FILES))$(tab)$(strip $($(1)_TOP))$(tab)$(strip \
+  $($(1)_ARGS))$(tab)$(strip $($(1)_SEED))$(tab)$(strip $($(1)_TIMEOUT))$(tab)$(strip $($(1)_SIM))
+
+.PHONY: manifest test lint elab mutants ci sim-speed tool-versions check-tools
+
+manifest:
+	$(shell mkdir -p $(dir $(MANIFEST)))$(file >$(MANIFEST),$(foreach t,$(TESTS),$(call test_row,$(t))$(newline)))
+	@true
+
+test: manifest
+	@$(PYTHON) scripts/run_tests.py --manifest $(MANIFEST) --out $(TEST_OUT) --jobs $(JOBS) \
+	  --xfail dv/xfail.list --only "$(TESTS_ONLY)"
+
+lint:
+	@$(PYTHON) scripts/run_checks.py --step lint --tools "verilator slang" \
+	  --builds "$(BUILDS)" --jobs $(JOBS)
+
+elab:
+	@$(PYTHON) scripts/run_checks.py --step elab --tools elab --builds "$(BUILDS)" --jobs $(JOBS)
+
+mutants: manifest
+	@$(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) --manifest $(MANIFEST) \
+	  run --units-file $(MUTANT_UNITS) --out $(MUTANT_OUT) --jobs $(JOBS)
+
+# Each step prints its own summary; a failed step stops the rest
+ci:
+	@passed=0; failed=0; summary=""; \
+	for step in $(CI_STEPS); do \
+	  if [ $$failed -ne 0 ]; then summary+="$$step: not run"$$'\n'; failed=$$((failed + 1)); continue; fi; \
+	  echo "== make $$step"; \
+	  if $(MAKE) --no-print-directory $$step; then \
+	    summary+="$$step: PASS"$$'\n'; passed=$$((passed + 1)); \
+	  else \
+	    summary+="$$step: FAIL"$$'\n'; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "== ci"; printf '%s' "$$summary"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Simulator compile time and run rate on the synchronous FIFO testbench
+sim-speed:
+	@$(PYTHON) scripts/sim_speed.py --files dv/unit/lib/files.f --top tb_lib_fifo_sync
+
+check-tools:
+	@missing=""; for tool in $(FLOW_TOOLS); do \
+	  command -v $$tool >/dev/null || missing+=" $$tool"; done; \
+	if [ -n "$$missing" ]; then echo "missing tools:$$missing"; exit 1; fi; \
+	echo "tools found: $(FLOW_TOOLS)"
+
+tool-versions:
+	@$(VERSION_CMDS)
