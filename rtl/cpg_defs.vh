@@ -62,7 +62,7 @@
 `define CPG_CHIP_W 14
 `define CPG_CODE_FRAC_W 40
 `define CPG_CODE_PHASE_W 86
-// code rate G: unsigned 2^-40 chip per sample; components signed
+// code rate G: unsigned 2^-40 chip per sample; components signed; K_aid 2^-38
 `define CPG_CODE_RATE_W 40
 `define CPG_CODE_CORR_W 32
 `define CPG_KAID_W 32
@@ -247,6 +247,10 @@
 `define CPG_EPOCH_SEC 127:96
 `define CPG_EPOCH_SUB 185:128
 `define CPG_EPOCH_FLAGS 191:186
+// epoch flag bits (within CPG_EPOCH_FLAGS)
+`define CPG_EFLAG_TIME_VALID 0
+`define CPG_EFLAG_FIRST 1
+`define CPG_EFLAG_SKIPPED 2
 
 // ---------------------------------------------------------------------------
 // Internal register bus and interrupts

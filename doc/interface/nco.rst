@@ -60,7 +60,7 @@ State and formats
      - nominal code rate of the target
    * - ``K_aid``
      - 32, unsigned
-     - 2^-40 chip per carrier cycle
+     - 2^-38 chip per carrier cycle
      - carrier aiding ratio (1/1540 for L1 C/A, 1/115 for L5)
    * - ``L``
      - 14
@@ -85,7 +85,7 @@ is used:
    ``F_p``, ``R_p``, ``J`` and ``G_seg`` are loaded from the segment. ``P``,
    ``C`` and the offset part continue.
 3. If step 1 or step 2 happened, ``G`` is recomputed:
-   ``G = (G_nom + ((F * K_aid) >>> 64) + G_seg + G_dll) mod 2^40``, with ``F``
+   ``G = (G_nom + ((F * K_aid) >>> 62) + G_seg + G_dll) mod 2^40``, with ``F``
    the frequency after steps 1 and 2 and the product taken exact (signed 64 by
    unsigned 32 bits) before the shift.
 4. Sample ``m`` is used. Its carrier phase is ``P(m)`` and its code phase is
