@@ -1,0 +1,296 @@
+Time base
+=========
+
+``cpg_time`` turns the receiver count from ``cpg_fe`` into measurement epochs
+and receiver time. It marks the epochs in both tracking streams, keeps receiver
+time ``T(N)`` for every count, applies time sets and steering steps at their
+programmed counts, computes the PPS samples and adds ``T`` to event tags.
+Everything runs on ``clk``.
+
+Receiver time
+-------------
+
+``T`` is kept as whole seconds (32 bits) and a sub-second part in nominal
+samples (26 integer and 32 fraction bits, below 40,920,000 samples). It moves
+on by the rate word ``r`` at every count, and the sub-second part wraps into the
+seconds::
+
+    T(N + 1) = T(N) + r,      r = 1 + RATE * 2^-32 samples per sample
+
+``RATE`` is a signed 32-bit offset. Time is not valid until software sets it,
+and it becomes invalid again at a time break.
+
+Time is changed only at a programmed count, by writing the ``CHANGE_*``
+registers and then a command to ``CHANGE_CMD``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect at count ``Nc``
+   * - set (1)
+     - ``T(Nc) = CHANGE value`` and the rate becomes ``CHANGE_RATE``. Time is
+       valid from ``Nc`` on.
+   * - steer (2)
+     - ``T(Nc) = T(Nc - 1) + r_new + step``, with ``step`` the ``CHANGE``
+       value and ``r_new`` from ``CHANGE_RATE``, which then governs every later
+       count. Samples are never added or dropped.
+
+The ``CHANGE`` value is whole seconds in ``CHANGE_SEC`` (two's complement for a
+step) plus a non-negative sub-second part in ``CHANGE_SAMPLES`` and
+``CHANGE_FRAC``. A step of -200 samples, for example, is written as
+``CHANGE_SEC = -1`` and ``CHANGE_SAMPLES = 40,919,800``.
+
+A command is refused, with ``REFUSED`` set in ``TIME_STATUS`` and the ``STEER``
+interrupt, when
+
+* ``Nc`` is less than 4,096 counts (two L1 blocks) ahead of the live count when
+  the command is taken, a few cycles after the write;
+* another change is still pending;
+* the core has not seen a count since its reset;
+* it is a step and time is not valid.
+
+An accepted change stays pending (``PENDING`` in ``TIME_STATUS``) until it has
+taken effect, about 64 counts after ``Nc``. While it is pending the ``CHANGE_*``
+fields cannot be written (error). The ``STEER`` interrupt pulses again when the
+change takes effect.
+
+Epochs
+------
+
+Measurement epochs are at ``N_e = EPOCH_START + e * EPOCH_PERIOD`` for
+``e = 0, 1, ...``. Both values must be even and the period at least 40,920
+(1 ms), or the write is refused. Setting ``EPOCH_EN`` starts the trackers at
+``e = 0``. Clearing it stops them, and setting it again restarts them at
+``e = 0``, so new values take effect on the next enable.
+
+Each band has a tracker that shows the index and number of its next epoch to
+the correlator (``l1_epoch_index = N_e >> 1``, ``l5_epoch_index = N_e``). A
+tracker moves to the next epoch in the cycle after its stream carries that
+index. If its stream is already past the epoch, which happens when the start
+lies in the past, it moves one period per cycle until it is ahead, and the
+epochs passed this way are skipped. ``epoch_enable`` is high while the trackers
+run.
+
+When the L1 stream carries the epoch's index, ``epoch_valid`` pulses once with
+``epoch_data``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Contents
+   * - ``CPG_EPOCH_NUMBER``
+     - ``e``
+   * - ``CPG_EPOCH_COUNT``
+     - ``N_e``
+   * - ``CPG_EPOCH_SEC``, ``CPG_EPOCH_SUB``
+     - ``T(N_e)``
+   * - ``CPG_EPOCH_FLAGS``
+     - bit 0 time valid at ``N_e``, bit 1 first epoch since the tracker
+       started, bit 2 epochs were skipped since the previous report
+
+Time break
+----------
+
+An ``fe_restart`` from ``cpg_fe`` means the count has started again after an fe
+reset. In the next cycle ``time_break`` pulses for one cycle to every unit,
+``BREAK`` is set in ``TIME_STATUS`` and the ``TIME_BREAK`` interrupt pulses.
+Receiver time becomes invalid, a pending change and any PPS target are
+dropped, and the epoch trackers restart at ``e = 0`` on the new count. Software
+must set time again.
+
+PPS
+---
+
+The pulse for second ``K`` belongs at the first count ``N`` with
+``T(N) >= K`` seconds. A second copy of the time integrator runs ahead of the
+live count, never more than 4,080 counts, and finds each such count. Because an
+accepted change is always at least 4,096 counts ahead, the look-ahead copy
+already knows every change before the pulse. The target is handed to the fe
+side (see the front end document), which raises ``pps`` at that sample and
+reports back, and the next second is not looked for until then.
+
+The rules for pulses are:
+
+* seconds fire in increasing order and never twice;
+* a set fires nothing, and the next pulse is for the second after the one
+  that was set;
+* a backward step fires nothing, and seconds already fired are not fired again
+  when ``T`` reaches them a second time;
+* a forward step that crosses one or more seconds fires once, at the step
+  count, for the last second crossed, with the number of seconds skipped.
+
+A pulse is reported in ``PPS_*`` when the fe side has fired it, with its
+second, count, residual ``T(N_pps) - K`` (in samples with 32 fraction bits),
+the seconds skipped and the late flag, and the ``PPS`` interrupt pulses.
+``PPS_EN`` gates only the output: with it clear, seconds are still tracked.
+
+Events
+------
+
+An event tag from the fe side carries the count of the sample at which the
+input was first seen high. A third integrator runs 64 counts behind the live
+count, so it reaches every tag's count after the tag has arrived. The tag then
+gets ``T`` at its count and becomes visible in ``EVENT_*``, and the ``EVENT``
+interrupt pulses. Eight tags are kept. A tag that finds the FIFO full is lost
+and sets ``EVENT_OVERFLOW``. A tag from before a time break, or one whose count
+is already behind the trailing integrator, is completed with the time-valid
+flag clear.
+
+Reset rules
+-----------
+
+``rst_n`` clears everything in the unit: time becomes invalid, epochs stop,
+pending changes, PPS targets and event tags are dropped. The first count after
+the reset is taken as it comes and is not a time break. The register port
+answers from the first cycle after the reset.
+
+Registers
+---------
+
+The time region starts at ``0x0100``. Reads take one cycle. An unmapped
+offset, a write to a read-only register and a write with an invalid value
+answer with an error and change nothing. Registers marked with a snapshot are
+taken when their low word (``COUNT_LO``, ``EPOCH_NEXT_LO``, ``PPS_COUNT_LO``)
+is read, so a low word read first gives a consistent set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - ``0x00``
+     - ``TIME_CTRL``
+     - RW
+     - bit 0 ``EPOCH_EN``, bit 1 ``PPS_EN``
+   * - ``0x04``
+     - ``TIME_STATUS``
+     - RW
+     - bit 0 ``BREAK`` (W1C), bit 1 ``VALID``, bit 2 ``PENDING``, bit 3
+       ``REFUSED`` (W1C), bit 4 ``EVENT_OVERFLOW`` (W1C), bit 5 ``PPS_LATE``
+       (W1C)
+   * - ``0x08``, ``0x0C``
+     - ``EPOCH_START_LO``, ``_HI``
+     - RW
+     - first epoch count, even
+   * - ``0x10``
+     - ``EPOCH_PERIOD``
+     - RW
+     - epoch period in counts, even, at least 40,920 (reset value)
+   * - ``0x14``
+     - ``EPOCH_NUMBER``
+     - RO
+     - number of the next L1 epoch
+   * - ``0x18``, ``0x1C``
+     - ``EPOCH_NEXT_LO``, ``_HI``
+     - RO
+     - count of the next L1 epoch (high word snapshot)
+   * - ``0x20``, ``0x24``
+     - ``COUNT_LO``, ``_HI``
+     - RO
+     - live count (snapshot of the high word and of ``T``)
+   * - ``0x28``
+     - ``TIME_SEC``
+     - RO
+     - ``T`` at the snapshot count, seconds
+   * - ``0x2C``
+     - ``TIME_FRAC``
+     - RO
+     - ``T``, sample fraction (2^-32)
+   * - ``0x30``
+     - ``TIME_SAMPLES``
+     - RO
+     - ``T``, whole samples of the second
+   * - ``0x34``
+     - ``TIME_RATE``
+     - RO
+     - current ``RATE``
+   * - ``0x40``, ``0x44``
+     - ``CHANGE_COUNT_LO``, ``_HI``
+     - RW
+     - ``Nc``
+   * - ``0x48``
+     - ``CHANGE_SEC``
+     - RW
+     - seconds of the set value or step
+   * - ``0x4C``
+     - ``CHANGE_FRAC``
+     - RW
+     - sample fraction (2^-32)
+   * - ``0x50``
+     - ``CHANGE_SAMPLES``
+     - RW
+     - whole samples, below 40,920,000
+   * - ``0x54``
+     - ``CHANGE_RATE``
+     - RW
+     - new ``RATE``
+   * - ``0x58``
+     - ``CHANGE_CMD``
+     - WO
+     - 1 set, 2 steer, other values refused; reads as 0
+   * - ``0x60``
+     - ``PPS_WIDTH``
+     - RW
+     - pulse width in ``fe_clk`` cycles, 4,092,000 (100 ms) after reset; 0
+       gives no pulse on the pin
+   * - ``0x64``
+     - ``PPS_SEC``
+     - RO
+     - second of the last pulse
+   * - ``0x68``, ``0x6C``
+     - ``PPS_COUNT_LO``, ``_HI``
+     - RO
+     - its count (high word snapshot)
+   * - ``0x70``, ``0x74``
+     - ``PPS_FRAC``, ``PPS_SAMPLES``
+     - RO
+     - its residual ``T(N_pps) - K``
+   * - ``0x78``
+     - ``PPS_SKIPPED``
+     - RO
+     - seconds skipped by a forward step
+   * - ``0x7C``
+     - ``PPS_FLAGS``
+     - RO
+     - bit 0 the pulse was late
+   * - ``0x80``
+     - ``EVENT_STATUS``
+     - RO
+     - bits 3:0 tags ready, bit 8 overflow
+   * - ``0x84``, ``0x88``
+     - ``EVENT_COUNT_LO``, ``_HI``
+     - RO
+     - count of the oldest ready tag
+   * - ``0x8C``, ``0x90``, ``0x94``
+     - ``EVENT_SEC``, ``_FRAC``, ``_SAMPLES``
+     - RO
+     - ``T`` at that count
+   * - ``0x98``
+     - ``EVENT_FLAGS``
+     - RO
+     - bit 0 time valid
+   * - ``0x9C``
+     - ``EVENT_POP``
+     - WO
+     - any write removes the oldest ready tag
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Pulses when
+   * - ``TIME_BREAK``
+     - a time break occurs
+   * - ``PPS``
+     - a pulse has been fired and reported
+   * - ``EVENT``
+     - a tag has been completed
+   * - ``STEER``
+     - a change is refused or takes effect

@@ -1,0 +1,12 @@
++incdir+../../../rtl
+../../../rtl/cpg_sync.v
+../../../rtl/cpg_fifo_async.v
+../../../rtl/cpg_fe_capture.v
+../../../rtl/cpg_fe_stream.v
+../../../rtl/cpg_fe_regs.v
+../../../rtl/cpg_fe_pps.v
+../../../rtl/cpg_fe_event.v
+../../../rtl/cpg_fe.v
+../../checkers/cpg_fifo_async_chk.sv
+../../checkers/cpg_fe_chk.sv
+tb_fe.sv

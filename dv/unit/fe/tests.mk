@@ -1,0 +1,82 @@
+# cpg_fe unit tests, each on both builds
+
+TESTS += fe_traffic
+fe_traffic_FILES := dv/unit/fe/files.f
+fe_traffic_TOP := tb_fe
+fe_traffic_ARGS := +test=traffic
+fe_traffic_SEED := 1
+
+TESTS += fe_traffic_l1
+fe_traffic_l1_FILES := dv/unit/fe/files.f
+fe_traffic_l1_TOP := tb_fe_l1
+fe_traffic_l1_ARGS := +test=traffic
+fe_traffic_l1_SEED := 2
+
+TESTS += fe_fe_reset
+fe_fe_reset_FILES := dv/unit/fe/files.f
+fe_fe_reset_TOP := tb_fe
+fe_fe_reset_ARGS := +test=fe_reset
+fe_fe_reset_SEED := 3
+
+TESTS += fe_fe_reset_l1
+fe_fe_reset_l1_FILES := dv/unit/fe/files.f
+fe_fe_reset_l1_TOP := tb_fe_l1
+fe_fe_reset_l1_ARGS := +test=fe_reset
+fe_fe_reset_l1_SEED := 4
+
+TESTS += fe_core_reset
+fe_core_reset_FILES := dv/unit/fe/files.f
+fe_core_reset_TOP := tb_fe
+fe_core_reset_ARGS := +test=core_reset
+fe_core_reset_SEED := 5
+
+TESTS += fe_core_reset_l1
+fe_core_reset_l1_FILES := dv/unit/fe/files.f
+fe_core_reset_l1_TOP := tb_fe_l1
+fe_core_reset_l1_ARGS := +test=core_reset
+fe_core_reset_l1_SEED := 6
+
+TESTS += fe_pps
+fe_pps_FILES := dv/unit/fe/files.f
+fe_pps_TOP := tb_fe
+fe_pps_ARGS := +test=pps
+fe_pps_SEED := 7
+
+TESTS += fe_pps_l1
+fe_pps_l1_FILES := dv/unit/fe/files.f
+fe_pps_l1_TOP := tb_fe_l1
+fe_pps_l1_ARGS := +test=pps
+fe_pps_l1_SEED := 8
+
+TESTS += fe_event
+fe_event_FILES := dv/unit/fe/files.f
+fe_event_TOP := tb_fe
+fe_event_ARGS := +test=event
+fe_event_SEED := 9
+
+TESTS += fe_event_l1
+fe_event_l1_FILES := dv/unit/fe/files.f
+fe_event_l1_TOP := tb_fe_l1
+fe_event_l1_ARGS := +test=event
+fe_event_l1_SEED := 10
+
+TESTS += fe_traffic_verilator
+fe_traffic_verilator_FILES := dv/unit/fe/files.f
+fe_traffic_verilator_TOP := tb_fe
+fe_traffic_verilator_ARGS := +test=traffic
+fe_traffic_verilator_SEED := 11
+fe_traffic_verilator_SIM := verilator
+
+TESTS += fe_fe_reset_l1_verilator
+fe_fe_reset_l1_verilator_FILES := dv/unit/fe/files.f
+fe_fe_reset_l1_verilator_TOP := tb_fe_l1
+fe_fe_reset_l1_verilator_ARGS := +test=fe_reset
+fe_fe_reset_l1_verilator_SEED := 12
+fe_fe_reset_l1_verilator_SIM := verilator
+
+TESTS += fe_core_reset_verilator
+fe_core_reset_verilator_FILES := dv/unit/fe/files.f
+fe_core_reset_verilator_TOP := tb_fe
+fe_core_reset_verilator_ARGS := +test=core_reset
+fe_core_reset_verilator_SEED := 13
+fe_core_reset_verilator_SIM := verilator

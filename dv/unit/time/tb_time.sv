@@ -1,0 +1,699 @@
+// Unit testbench for cpg_time
+`timescale 1ns / 1ps
+
+module tb_time #(
+    parameter L5_EN = 1
+);
+
+  localparam [15:0] BASE = 16'h0100;
+  localparam longint CYCLE_LIMIT = 6_000_000;
+  localparam logic [127:0] SECOND = 128'd175750873989120000;
+  localparam longint SAMPLES_PER_SECOND = 40920000;
+  localparam logic [127:0] ONE = 128'h1_0000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.389 clk = ~clk;
+
+  // DUT ports
+  logic reg_req_valid = 1'b0;
+  logic reg_req_write = 1'b0;
+  logic [15:0] reg_req_addr = '0;
+  logic [31:0] reg_req_wdata = '0;
+  wire reg_rsp_valid;
+  wire [31:0] reg_rsp_rdata;
+  wire reg_rsp_error;
+  wire [19:0] irq_event;
+
+  logic l1_stream_valid = 1'b0;
+  logic [63:0] l1_stream_index = '0;
+  logic l5_stream_valid = 1'b0;
+  logic [63:0] l5_stream_index = '0;
+  logic count_valid = 1'b0;
+  logic [63:0] count = '0;
+  logic fe_restart = 1'b0;
+  wire time_break;
+  wire [63:0] l1_epoch_index;
+  wire [31:0] l1_epoch_number;
+  wire [63:0] l5_epoch_index;
+  wire [31:0] l5_epoch_number;
+  wire epoch_enable;
+  wire epoch_valid;
+  wire [191:0] epoch_data;
+  wire pps_req_valid;
+  logic pps_req_ready = 1'b0;
+  wire [63:0] pps_req_count;
+  wire [31:0] pps_req_width;
+  logic pps_done_valid = 1'b0;
+  logic pps_done_late = 1'b0;
+  logic event_valid = 1'b0;
+  logic [63:0] event_count = '0;
+
+  cpg_time #(
+      .L5_EN(L5_EN)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_req_valid  (reg_req_valid),
+      .reg_req_write  (reg_req_write),
+      .reg_req_addr   (reg_req_addr),
+      .reg_req_wdata  (reg_req_wdata),
+      .reg_rsp_valid  (reg_rsp_valid),
+      .reg_rsp_rdata  (reg_rsp_rdata),
+      .reg_rsp_error  (reg_rsp_error),
+      .irq_event      (irq_event),
+      .l1_stream_valid(l1_stream_valid),
+      .l1_stream_index(l1_stream_index),
+      .l5_stream_valid(l5_stream_valid),
+      .l5_stream_index(l5_stream_index),
+      .count_valid    (count_valid),
+      .count          (count),
+      .fe_restart     (fe_restart),
+      .time_break     (time_break),
+      .l1_epoch_index (l1_epoch_index),
+      .l1_epoch_number(l1_epoch_number),
+      .l5_epoch_index (l5_epoch_index),
+      .l5_epoch_number(l5_epoch_number),
+      .epoch_enable   (epoch_enable),
+      .epoch_valid    (epoch_valid),
+      .epoch_data     (epoch_data),
+      .pps_req_valid  (pps_req_valid),
+      .pps_req_ready  (pps_req_ready),
+      .pps_req_count  (pps_req_count),
+      .pps_req_width  (pps_req_width),
+      .pps_done_valid (pps_done_valid),
+      .pps_done_late  (pps_done_late),
+      .event_valid    (event_valid),
+      .event_count    (event_count)
+  );
+
+  // -------------------------------------------------------------------------
+  // Errors and watchdog
+  // -------------------------------------------------------------------------
+  int errors = 0;
+  longint cycles = 0;
+  int break_pulses = 0;
+  int break_irqs = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > CYCLE_LIMIT) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "watchdog: %0d cycles", cycles);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Reference time model: T in units of 2^-32 nominal sample
+  // -------------------------------------------------------------------------
+  typedef struct {
+    longint count;
+    bit is_set;
+    logic [127:0] value;  // set: absolute T; step: signed step
+    logic [127:0] rate;
+  } change_t;
+
+  typedef struct {
+    longint count;
+    longint sec;
+    logic [127:0] residual;
+    longint skipped;
+  } pulse_t;
+
+  change_t changes[$];
+  pulse_t expected_pulses[$];
+  logic [127:0] model_t;
+  logic [127:0] model_rate = ONE;
+  bit model_valid = 1'b0;
+  longint model_base = 0;
+  logic [127:0] t_at[longint];
+  bit valid_at[longint];
+
+  // one model step per count, following the rules of the specification
+  task automatic model_count(input longint n, input bit init);
+    if (init) begin
+      model_valid = 1'b0;
+      changes.delete();
+    end else if (changes.size() > 0 && changes[0].count == n) begin
+      change_t c;
+      c = changes.pop_front();
+      model_rate = c.rate;
+      if (c.is_set) begin
+        // a set only moves the base second
+        model_t = c.value;
+        model_valid = 1'b1;
+        model_base = longint'(model_t / SECOND);
+      end else begin
+        model_t = model_t + c.rate + c.value;
+        if (model_valid && longint'(model_t / SECOND) > model_base) add_pulse(n);
+      end
+    end else begin
+      model_t = model_t + model_rate;
+      if (model_valid && longint'(model_t / SECOND) > model_base) add_pulse(n);
+    end
+    t_at[n] = model_t;
+    valid_at[n] = model_valid;
+  endtask
+
+  task automatic add_pulse(input longint n);
+    pulse_t p;
+    p.count = n;
+    p.sec = longint'(model_t / SECOND);
+    p.residual = model_t % SECOND;
+    p.skipped = p.sec - model_base - 1;
+    model_base = p.sec;
+    expected_pulses.push_back(p);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Stream driver, shaped like the front end's core side: L5 with the count,
+  // L1 one cycle after the odd count
+  // -------------------------------------------------------------------------
+  longint next_count = 0;
+  longint live = -1;
+  int density = 50;
+  bit streaming = 1'b0;
+  bit restart_request = 1'b0;
+  longint restart_count = 0;
+  bit stream_known = 1'b0;
+  bit l1_pending = 1'b0;
+  longint l1_pending_index;
+
+  always @(posedge clk) begin
+    count_valid <= 1'b0;
+    l5_stream_valid <= 1'b0;
+    l1_stream_valid <= 1'b0;
+    fe_restart <= 1'b0;
+    if (l1_pending) begin
+      l1_stream_valid <= 1'b1;
+      l1_stream_index <= l1_pending_index;
+      l1_pending = 1'b0;
+    end
+    if (!rst_n) begin
+      stream_known = 1'b0;
+    end else if (streaming && $urandom_range(99) < density) begin
+      bit init;
+      init = !stream_known || restart_request;
+      if (restart_request) begin
+        next_count = restart_count;
+        fe_restart <= stream_known;
+        restart_request = 1'b0;
+      end
+      stream_known = 1'b1;
+      count_valid <= 1'b1;
+      count <= next_count;
+      if (L5_EN != 0) begin
+        l5_stream_valid <= 1'b1;
+        l5_stream_index <= next_count;
+      end
+      if (next_count % 2 == 1) begin
+        l1_pending = 1'b1;
+        l1_pending_index = next_count / 2;
+      end
+      model_count(next_count, init);
+      live = next_count;
+      next_count++;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Front end PPS stage model
+  // -------------------------------------------------------------------------
+  longint fe_target = -1;
+  bit fe_late = 1'b0;
+  int pulses_requested = 0;
+  longint request_counts[$];
+
+  always @(posedge clk) begin
+    pps_done_valid <= 1'b0;
+    if (!rst_n) begin
+      fe_target = -1;
+      pps_req_ready <= 1'b0;
+    end else begin
+      pps_req_ready <= (fe_target < 0) && ($urandom_range(3) == 0);
+      if (pps_req_valid && pps_req_ready) begin
+        fe_target = pps_req_count;
+        fe_late = (live > fe_target);
+        pulses_requested++;
+        request_counts.push_back(pps_req_count);
+        if (pps_req_width != 32'd1234) fail($sformatf("PPS width %0d", pps_req_width));
+      end else if (fe_target >= 0 && live >= fe_target) begin
+        pps_done_valid <= 1'b1;
+        pps_done_late <= fe_late;
+        fe_target = -1;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Epoch monitor
+  // -------------------------------------------------------------------------
+  longint epoch_start = 0;
+  longint epoch_period = 40920;
+  longint l1_marks[$];
+  longint l5_marks[$];
+  int epochs_seen = 0;
+  longint epoch_numbers[$];
+  logic [5:0] epoch_flags[$];
+  bit check_epoch_time = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (epoch_enable && l1_stream_valid && l1_stream_index == l1_epoch_index) begin
+        longint e;
+        e = longint'(l1_epoch_number);
+        l1_marks.push_back(l1_stream_index);
+        if (epoch_start + e * epoch_period != 2 * longint'(l1_epoch_index))
+          fail($sformatf("L1 epoch %0d at index %0d", e, l1_epoch_index));
+      end
+      if (L5_EN != 0 && epoch_enable && l5_stream_valid && l5_stream_index == l5_epoch_index) begin
+        longint e;
+        e = longint'(l5_epoch_number);
+        l5_marks.push_back(l5_stream_index);
+        if (epoch_start + e * epoch_period != longint'(l5_epoch_index))
+          fail($sformatf("L5 epoch %0d at index %0d", e, l5_epoch_index));
+      end
+      if (L5_EN == 0 && (l5_epoch_index != 0 || l5_epoch_number != 0)) fail("L5 epoch outputs in the L1 build");
+      if (epoch_valid) begin
+        longint e, n;
+        logic [127:0] t;
+        e = longint'(epoch_data[31:0]);
+        n = epoch_data[95:32];
+        epochs_seen++;
+        epoch_numbers.push_back(e);
+        epoch_flags.push_back(epoch_data[191:186]);
+        if (n != epoch_start + e * epoch_period) fail($sformatf("epoch %0d count %0d", e, n));
+        if (!t_at.exists(n)) begin
+          fail($sformatf("epoch %0d at count %0d never streamed", e, n));
+        end else if (check_epoch_time) begin
+          t = 128'(epoch_data[127:96]) * SECOND + 128'(epoch_data[185:128]);
+          if (epoch_data[186] != valid_at[n]) fail($sformatf("epoch %0d time valid flag", e));
+          if (valid_at[n] && t != t_at[n]) fail($sformatf("epoch %0d time %0h, model %0h", e, t, t_at[n]));
+        end
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Register access
+  // -------------------------------------------------------------------------
+  task automatic reg_access(input bit write, input [7:0] offset, input [31:0] wdata,
+                            output [31:0] rdata, output bit error);
+    int wait_cycles;
+    @(posedge clk);
+    reg_req_valid <= 1'b1;
+    reg_req_write <= write;
+    reg_req_addr  <= BASE + {8'd0, offset};
+    reg_req_wdata <= wdata;
+    @(posedge clk);
+    reg_req_valid <= 1'b0;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > 64) begin
+        fail("register response missing");
+        break;
+      end
+    end while (!reg_rsp_valid);
+    rdata = reg_rsp_rdata;
+    error = reg_rsp_error;
+  endtask
+
+  task automatic reg_read(input [7:0] offset, output [31:0] rdata);
+    bit error;
+    reg_access(1'b0, offset, 32'd0, rdata, error);
+    if (error) fail($sformatf("read of 0x%02h refused", offset));
+  endtask
+
+  task automatic reg_write(input [7:0] offset, input [31:0] wdata);
+    bit error;
+    logic [31:0] rdata;
+    reg_access(1'b1, offset, wdata, rdata, error);
+    if (error) fail($sformatf("write of 0x%02h refused", offset));
+  endtask
+
+  task automatic expect_write_error(input [7:0] offset, input [31:0] wdata);
+    bit error;
+    logic [31:0] rdata;
+    reg_access(1'b1, offset, wdata, rdata, error);
+    if (!error) fail($sformatf("write of %0h to 0x%02h not refused", wdata, offset));
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Time changes
+  // -------------------------------------------------------------------------
+  task automatic wait_count(input longint n);
+    while (live < n) @(posedge clk);
+  endtask
+
+  task automatic write_change(input longint n, input logic [127:0] value, input int rate_offset);
+    longint sec;
+    logic [127:0] sub;
+    sec = longint'(value / SECOND);
+    sub = value % SECOND;
+    reg_write(8'h40, n[31:0]);
+    reg_write(8'h44, n[63:32]);
+    reg_write(8'h48, sec[31:0]);
+    reg_write(8'h4c, sub[31:0]);
+    reg_write(8'h50, sub[63:32]);
+    reg_write(8'h54, rate_offset);
+  endtask
+
+  function automatic logic [127:0] rate_word(input int rate_offset);
+    return ONE + {{96{rate_offset[31]}}, rate_offset};
+  endfunction
+
+  task automatic status_check(input bit refused_expected, input string what);
+    logic [31:0] status;
+    reg_read(8'h04, status);
+    if (status[3] != refused_expected) fail($sformatf("%s: REFUSED is %0d", what, status[3]));
+    if (status[3]) reg_write(8'h04, 32'h8);
+  endtask
+
+  // time set at count n to T = value
+  task automatic time_set(input longint n, input logic [127:0] value, input int rate_offset);
+    change_t c;
+    write_change(n, value, rate_offset);
+    c.count = n;
+    c.is_set = 1'b1;
+    c.value = value;
+    c.rate = rate_word(rate_offset);
+    changes.push_back(c);
+    reg_write(8'h58, 32'd1);
+    repeat (6) @(posedge clk);
+    status_check(1'b0, "time set");
+  endtask
+
+  // steering step at count n: signed step in 2^-32 sample, new rate
+  task automatic time_steer(input longint n, input longint step_samples, input int rate_offset);
+    change_t c;
+    logic [127:0] step;
+    step = {{64{step_samples[63]}}, step_samples} << 32;
+    // the register form is whole seconds (two's complement) and a positive part
+    write_change(n, (step + (SECOND << 32)) % (SECOND << 32), rate_offset);
+    c.count = n;
+    c.is_set = 1'b0;
+    c.value = step;
+    c.rate = rate_word(rate_offset);
+    changes.push_back(c);
+    reg_write(8'h58, 32'd2);
+    repeat (6) @(posedge clk);
+    status_check(1'b0, "steering");
+  endtask
+
+  task automatic wait_change_done();
+    logic [31:0] status;
+    do begin
+      reg_read(8'h04, status);
+    end while (status[2]);
+  endtask
+
+  // predicted first count where T reaches second k, at a constant rate
+  function automatic longint crossing(input longint from_count, input logic [127:0] from_t,
+                                     input logic [127:0] rate, input longint k);
+    logic [127:0] need;
+    need = k * SECOND - from_t;
+    return from_count + longint'((need + rate - 1) / rate);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // PPS checks through the registers
+  // -------------------------------------------------------------------------
+  int pulses_checked = 0;
+
+  task automatic check_pulses();
+    logic [31:0] sec, count_lo, count_hi, frac, samples, skipped, flags;
+    // every expected pulse before the live count must have been reported
+    while (expected_pulses.size() > 0 && expected_pulses[0].count + 200 < live) begin
+      pulse_t p;
+      p = expected_pulses.pop_front();
+      if (request_counts.size() == 0) begin
+        fail($sformatf("no PPS request for count %0d (second %0d)", p.count, p.sec));
+        continue;
+      end
+      if (request_counts[0] != p.count)
+        fail($sformatf("PPS request at %0d, expected %0d", request_counts[0], p.count));
+      void'(request_counts.pop_front());
+      pulses_checked++;
+      if (expected_pulses.size() == 0 || expected_pulses[0].count + 200 >= live) begin
+        reg_read(8'h64, sec);
+        reg_read(8'h68, count_lo);
+        reg_read(8'h6c, count_hi);
+        reg_read(8'h70, frac);
+        reg_read(8'h74, samples);
+        reg_read(8'h78, skipped);
+        reg_read(8'h7c, flags);
+        if (sec != p.sec[31:0] || {count_hi, count_lo} != p.count ||
+            {samples, frac} != p.residual[63:0] || skipped != p.skipped[31:0] || flags[0])
+          fail($sformatf("PPS report sec %0d count %0d residual %0h skipped %0d late %0d, expected %0d %0d %0h %0d",
+                         sec, {count_hi, count_lo}, {samples, frac}, skipped, flags[0], p.sec, p.count,
+                         p.residual, p.skipped));
+      end
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Tests
+  // -------------------------------------------------------------------------
+  task automatic start_stream(input longint first);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    next_count = first;
+    streaming = 1'b1;
+    wait_count(first + 10);
+  endtask
+
+  task automatic program_epochs(input longint start, input longint period);
+    epoch_start = start;
+    epoch_period = period;
+    reg_write(8'h08, start[31:0]);
+    reg_write(8'h0c, start[63:32]);
+    reg_write(8'h10, period[31:0]);
+  endtask
+
+  task automatic test_epochs();
+    int count_before;
+    logic [31:0] number;
+    start_stream(1000);
+    // register rules
+    expect_write_error(8'h08, 32'd1);
+    expect_write_error(8'h10, 32'd40918);
+    expect_write_error(8'h10, 32'd40921);
+    expect_write_error(8'h50, 32'd40920000);
+    expect_write_error(8'h14, 32'd0);
+    expect_write_error(8'hfc, 32'd0);
+    time_set(live + 5000, 128'd1000 * SECOND + 128'd12345 * ONE + 128'd777, 32'sd1000);
+    program_epochs(30000, 40922);
+    reg_write(8'h00, 32'h1);
+    wait_count(30000 + 3 * 40922 + 100);
+    if (epochs_seen != 4) fail($sformatf("%0d epochs, expected 4", epochs_seen));
+    if (l1_marks.size() != 4) fail($sformatf("%0d L1 marks", l1_marks.size()));
+    if (L5_EN != 0 && l5_marks.size() != 4) fail($sformatf("%0d L5 marks", l5_marks.size()));
+    // catch-up: a start far in the past, one period per cycle
+    reg_write(8'h00, 32'h0);
+    program_epochs(2000, 40920);
+    count_before = epochs_seen;
+    epoch_numbers.delete();
+    epoch_flags.delete();
+    reg_write(8'h00, 32'h1);
+    repeat (10) @(posedge clk);
+    reg_read(8'h14, number);
+    if (longint'(number) != (live - 2000) / 40920 + 1 && longint'(number) != (live - 2000) / 40920 + 2)
+      fail($sformatf("catch-up to epoch %0d at count %0d", number, live));
+    wait_count(2000 + longint'(number) * 40920 + 2 * 40920 + 10);
+    if (epochs_seen != count_before + 3 || epoch_numbers[0] != longint'(number))
+      fail($sformatf("after catch-up: %0d epochs, first number %0d", epochs_seen - count_before,
+                     epoch_numbers.size() > 0 ? epoch_numbers[0] : -1));
+    else if (epoch_flags[0] != 6'b000111 || epoch_flags[1] != 6'b000001)
+      fail($sformatf("epoch flags after catch-up %b %b", epoch_flags[0], epoch_flags[1]));
+  endtask
+
+  task automatic test_break();
+    logic [31:0] status, number;
+    int breaks;
+    start_stream(500);
+    time_set(live + 4500, 128'd77 * SECOND, 0);
+    program_epochs(20000, 40920);
+    reg_write(8'h00, 32'h1);
+    wait_count(20000 + 40920 + 50);
+    if (epochs_seen != 2) fail($sformatf("%0d epochs before the break", epochs_seen));
+    reg_read(8'h04, status);
+    if (status[0] || !status[1]) fail($sformatf("TIME_STATUS %h before the break", status));
+    // restart the count behind the tracker's back
+    breaks = break_pulses;
+    restart_count = 300;
+    restart_request = 1'b1;
+    while (restart_request) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (break_pulses != breaks + 1 || break_irqs != breaks + 1) fail("time break not signalled");
+    reg_read(8'h04, status);
+    if (!status[0] || status[1]) fail($sformatf("TIME_STATUS %h after the break", status));
+    reg_read(8'h14, number);
+    if (number != 0) fail($sformatf("epoch number %0d after the break", number));
+    reg_write(8'h04, 32'h1);
+    reg_read(8'h04, status);
+    if (status[0]) fail("TIME_BREAK not cleared");
+    // epochs resume on the new count, without time
+    wait_count(20000 + 40920 + 50);
+    if (epochs_seen != 4) fail($sformatf("%0d epochs after the break", epochs_seen));
+    if (epoch_numbers[2] != 0 || epoch_numbers[3] != 1) fail("epoch numbers after the break");
+    // a step while time is not valid is refused
+    write_change(live + 5000, 0, 0);
+    reg_write(8'h58, 32'd2);
+    repeat (6) @(posedge clk);
+    status_check(1'b1, "step without time");
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && time_break) break_pulses++;
+    if (rst_n && irq_event[0]) break_irqs++;
+    if (rst_n && (irq_event & ~20'h1c001) != 0) fail($sformatf("interrupt bits %h", irq_event));
+  end
+
+  // PPS with steering steps next to the pulse
+  task automatic pps_case(input int offset, input longint step, input int new_rate, input string name,
+                          input int rate_offset = 32'sd87654321, input int fraction = 12345);
+    longint n_set, n_pps, k;
+    logic [127:0] t_set;
+    n_set = live + 4500;
+    k = 500 + longint'(pulses_checked);
+    t_set = k * SECOND - 128'd9000 * ONE + 128'(fraction);
+    time_set(n_set, t_set, rate_offset);
+    n_pps = crossing(n_set, t_set, rate_word(rate_offset), k);
+    wait_count(n_set + 10);
+    wait_change_done();
+    time_steer(n_pps + longint'(offset), step, new_rate);
+    wait_count(n_pps + 4 * 4096);
+    check_pulses();
+    $display("%s: pulse expected near %0d, %0d pulses checked", name, n_pps, pulses_checked);
+  endtask
+
+  task automatic test_pps();
+    logic [31:0] status;
+    start_stream(100);
+    reg_write(8'h60, 32'd1234);
+    reg_write(8'h00, 32'h2);
+    // steps of 200 samples at N_pps - 1, N_pps and N_pps + 1
+    pps_case(-1, 200, 0, "forward at N-1");
+    pps_case(0, 200, -5000, "forward at N");
+    pps_case(1, 200, 0, "forward at N+1");
+    pps_case(-1, -200, 0, "backward at N-1");
+    pps_case(0, -200, 1000, "backward at N");
+    pps_case(1, -200, 0, "backward at N+1");
+    // nominal rate and whole samples, so T lands exactly on the second
+    pps_case(-2000, 0, 0, "exact second", 0, 0);
+    // a forward step over two and a half seconds fires once, with two skipped
+    pps_case(-3000, SAMPLES_PER_SECOND * 5 / 2, 0, "forward over seconds");
+    // a step too close is refused, and so is one while another is pending
+    write_change(live + 4000, 0, 0);
+    reg_write(8'h58, 32'd2);
+    repeat (6) @(posedge clk);
+    status_check(1'b1, "step too close");
+    time_steer(live + 9000, 5, 0);
+    expect_write_error(8'h40, 32'd0);
+    reg_write(8'h58, 32'd2);
+    repeat (6) @(posedge clk);
+    reg_read(8'h04, status);
+    if (!status[3]) fail("second step while one is pending not refused");
+    reg_write(8'h04, 32'h8);
+    wait_change_done();
+    wait_count(live + 8 * 4096);
+    check_pulses();
+    if (pulses_checked != 8) fail($sformatf("%0d pulses checked, expected 8", pulses_checked));
+    if (expected_pulses.size() != 0 || request_counts.size() != 0)
+      fail($sformatf("%0d pulses expected and %0d requested left over", expected_pulses.size(),
+                     request_counts.size()));
+  endtask
+
+  // events are tagged a little behind the live count, as the crossing does
+  task automatic test_events();
+    longint tags[$];
+    logic [31:0] ready, lo, hi, sec, frac, samples, flags;
+    start_stream(4000);
+    time_set(live + 5000, 128'd3 * SECOND + 128'd5 * ONE, -32'sd3000);
+    wait_count(live + 5100);
+    for (int i = 0; i < 10; i++) begin
+      longint tag;
+      wait_count(live + 20 + longint'($urandom_range(200)));
+      @(posedge clk);
+      tag = live - 3 - longint'($urandom_range(6));
+      event_valid <= 1'b1;
+      event_count <= tag;
+      @(posedge clk);
+      event_valid <= 1'b0;
+      if (i < 8) tags.push_back(tag);
+    end
+    wait_count(live + 200);
+    reg_read(8'h80, ready);
+    if (ready[3:0] != 8 || !ready[8]) fail($sformatf("EVENT_STATUS %h", ready));
+    foreach (tags[k]) begin
+      reg_read(8'h84, lo);
+      reg_read(8'h88, hi);
+      reg_read(8'h8c, sec);
+      reg_read(8'h90, frac);
+      reg_read(8'h94, samples);
+      reg_read(8'h98, flags);
+      if ({hi, lo} != tags[k]) fail($sformatf("event %0d count %0d, expected %0d", k, {hi, lo}, tags[k]));
+      if (!flags[0] || 128'(sec) * SECOND + 128'({samples, frac}) != t_at[tags[k]])
+        fail($sformatf("event %0d time wrong", k));
+      reg_write(8'h9c, 32'd1);
+    end
+    reg_read(8'h80, ready);
+    if (ready[3:0] != 0) fail("events left after popping");
+    reg_write(8'h04, 32'h10);
+    reg_read(8'h80, ready);
+    if (ready[8]) fail("event overflow not cleared");
+  endtask
+
+  // registers read time at the latched count
+  task automatic test_snapshot();
+    logic [31:0] lo, hi, sec, frac, samples;
+    start_stream(100);
+    time_set(live + 5000, 128'd42 * SECOND + 128'd40919990 * ONE, 32'sd123456);
+    wait_count(live + 5100);
+    for (int i = 0; i < 5; i++) begin
+      reg_read(8'h20, lo);
+      reg_read(8'h24, hi);
+      reg_read(8'h28, sec);
+      reg_read(8'h2c, frac);
+      reg_read(8'h30, samples);
+      if (!t_at.exists({hi, lo}) || 128'(sec) * SECOND + 128'({samples, frac}) != t_at[{hi, lo}])
+        fail($sformatf("time at count %0d: %0d s %0h, model %0h", {hi, lo}, sec, {samples, frac},
+                       t_at[{hi, lo}]));
+      wait_count(live + 17);
+    end
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "epochs";
+    $display("tb_time L5_EN=%0d test %s", L5_EN, test);
+    case (test)
+      "epochs": test_epochs();
+      "break": test_break();
+      "pps": test_pps();
+      "events": test_events();
+      "snapshot": test_snapshot();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    repeat (10) @(posedge clk);
+    if (errors == 0) begin
+      $display("RESULT: PASS");
+    end else begin
+      $display("RESULT: FAIL");
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
+
+module tb_time_l1;
+  tb_time #(.L5_EN(0)) u_tb ();
+endmodule

@@ -1,0 +1,78 @@
+// Time unit register offsets, flags and constants
+`ifndef CPG_TIME_DEFS_VH
+`define CPG_TIME_DEFS_VH
+
+// one second of nominal samples, with 32 fraction bits
+`define CPG_TIME_SECOND 58'd175750873989120000
+`define CPG_TIME_RATE_ONE 58'h100000000
+
+// look-ahead window and trailing distance, in counts
+`define CPG_TIME_AHEAD_W 16
+`define CPG_TIME_CHANGE_AHEAD 4096
+`define CPG_TIME_LOOKAHEAD 4080
+`define CPG_TIME_TRAIL 64
+`define CPG_TIME_EVENT_DEPTH 8
+
+// epoch flags (within CPG_EPOCH_FLAGS)
+`define CPG_TIME_EFLAG_TIME_VALID `CPG_EFLAG_TIME_VALID
+`define CPG_TIME_EFLAG_FIRST `CPG_EFLAG_FIRST
+`define CPG_TIME_EFLAG_SKIPPED `CPG_EFLAG_SKIPPED
+
+// register offsets within the region
+`define CPG_TIME_OFFSET_W 8
+`define CPG_TIME_R_CTRL 8'h00
+`define CPG_TIME_R_STATUS 8'h04
+`define CPG_TIME_R_EPOCH_START_LO 8'h08
+`define CPG_TIME_R_EPOCH_START_HI 8'h0c
+`define CPG_TIME_R_EPOCH_PERIOD 8'h10
+`define CPG_TIME_R_EPOCH_NUMBER 8'h14
+`define CPG_TIME_R_EPOCH_NEXT_LO 8'h18
+`define CPG_TIME_R_EPOCH_NEXT_HI 8'h1c
+`define CPG_TIME_R_COUNT_LO 8'h20
+`define CPG_TIME_R_COUNT_HI 8'h24
+`define CPG_TIME_R_SEC 8'h28
+`define CPG_TIME_R_FRAC 8'h2c
+`define CPG_TIME_R_SAMPLES 8'h30
+`define CPG_TIME_R_RATE 8'h34
+`define CPG_TIME_R_CHANGE_COUNT_LO 8'h40
+`define CPG_TIME_R_CHANGE_COUNT_HI 8'h44
+`define CPG_TIME_R_CHANGE_SEC 8'h48
+`define CPG_TIME_R_CHANGE_FRAC 8'h4c
+`define CPG_TIME_R_CHANGE_SAMPLES 8'h50
+`define CPG_TIME_R_CHANGE_RATE 8'h54
+`define CPG_TIME_R_CHANGE_CMD 8'h58
+`define CPG_TIME_R_PPS_WIDTH 8'h60
+`define CPG_TIME_R_PPS_SEC 8'h64
+`define CPG_TIME_R_PPS_COUNT_LO 8'h68
+`define CPG_TIME_R_PPS_COUNT_HI 8'h6c
+`define CPG_TIME_R_PPS_FRAC 8'h70
+`define CPG_TIME_R_PPS_SAMPLES 8'h74
+`define CPG_TIME_R_PPS_SKIPPED 8'h78
+`define CPG_TIME_R_PPS_FLAGS 8'h7c
+`define CPG_TIME_R_EVENT_STATUS 8'h80
+`define CPG_TIME_R_EVENT_COUNT_LO 8'h84
+`define CPG_TIME_R_EVENT_COUNT_HI 8'h88
+`define CPG_TIME_R_EVENT_SEC 8'h8c
+`define CPG_TIME_R_EVENT_FRAC 8'h90
+`define CPG_TIME_R_EVENT_SAMPLES 8'h94
+`define CPG_TIME_R_EVENT_FLAGS 8'h98
+`define CPG_TIME_R_EVENT_POP 8'h9c
+
+// TIME_CTRL bits
+`define CPG_TIME_CTRL_EPOCH_EN 0
+`define CPG_TIME_CTRL_PPS_EN 1
+
+// TIME_STATUS bits (W1C marked)
+`define CPG_TIME_ST_BREAK 0
+`define CPG_TIME_ST_VALID 1
+`define CPG_TIME_ST_PENDING 2
+`define CPG_TIME_ST_REFUSED 3
+`define CPG_TIME_ST_EVENT_OVERFLOW 4
+`define CPG_TIME_ST_PPS_LATE 5
+`define CPG_TIME_ST_W1C_MASK 32'h0000_0039
+
+// CHANGE_CMD codes
+`define CPG_TIME_CMD_SET 2'd1
+`define CPG_TIME_CMD_STEER 2'd2
+
+`endif

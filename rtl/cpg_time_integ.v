@@ -1,0 +1,137 @@
+// One receiver-time integrator.
+//
+// The integrator holds a count and T at that count, and each advance moves it
+// one sample on by adding the current increment, with the sub-second part
+// wrapped into whole seconds. Increments are kept as three precomputed values
+// (x, x - 1 s and 1 s - x) so that the wrap decision and both sums run side by
+// side. A scheduled change (a time set or a steering step) takes effect on the
+// advance into its count, which the due flag marks one advance early.
+`include "cpg_defs.vh"
+`include "cpg_time_defs.vh"
+
+module cpg_time_integ (
+    input clk,
+    input rst_n,
+
+    input                    init,
+    input [`CPG_COUNT_W-1:0] init_count,
+    input                    advance,
+
+    // pending change, shared by every integrator
+    input                       change_valid,
+    input                       change_is_set,
+    input [   `CPG_COUNT_W-1:0] change_before,
+    input [   `CPG_COUNT_W-1:0] change_before2,
+    input [`CPG_TIME_SEC_W-1:0] change_sec,
+    input [`CPG_TIME_SUB_W-1:0] change_sub,
+    input [`CPG_TIME_SUB_W-1:0] change_sub_less,
+    input [`CPG_TIME_SUB_W-1:0] change_sub_room,
+    input [`CPG_TIME_SUB_W-1:0] change_rate,
+    input [`CPG_TIME_SUB_W-1:0] change_rate_less,
+    input [`CPG_TIME_SUB_W-1:0] change_rate_room,
+
+    output [   `CPG_COUNT_W-1:0] count,
+    output                       time_valid,
+    output [`CPG_TIME_SEC_W-1:0] sec,
+    output [`CPG_TIME_SUB_W-1:0] sub,
+    output [`CPG_TIME_SUB_W-1:0] rate,
+    output                       changed,
+    output                       stepped
+);
+
+  localparam SW = `CPG_TIME_SUB_W;
+  localparam TW = `CPG_TIME_SEC_W;
+
+  reg  [`CPG_COUNT_W-1:0] count_reg;
+  reg                     valid_reg;
+  reg  [          TW-1:0] sec_reg;
+  reg  [          SW-1:0] sub_reg;
+  reg  [          SW-1:0] rate_reg;
+  reg  [          SW-1:0] rate_less_reg;
+  reg  [          SW-1:0] rate_room_reg;
+  reg                     due_reg;
+  reg                     changed_reg;
+  reg                     stepped_reg;
+
+  wire [          SW-1:0] inc;
+  wire [          SW-1:0] inc_less;
+  wire [          SW-1:0] inc_room;
+  wire [          TW-1:0] inc_sec;
+  wire                    wrap;
+  wire [          SW-1:0] sub_plain;
+  wire [          SW-1:0] sub_wrapped;
+  wire [          TW-1:0] sec_plain;
+  wire [          TW-1:0] sec_carry;
+  wire                    apply_set;
+  wire                    apply_step;
+
+  // increment for this advance
+  assign apply_set   = advance & due_reg & change_is_set;
+  assign apply_step  = advance & due_reg & !change_is_set;
+
+  assign inc         = due_reg ? change_sub : rate_reg;
+  assign inc_less    = due_reg ? change_sub_less : rate_less_reg;
+  assign inc_room    = due_reg ? change_sub_room : rate_room_reg;
+  assign inc_sec     = due_reg ? change_sec : {TW{1'b0}};
+
+  // T + inc, with the wrap chosen from the registered state
+  assign wrap        = (sub_reg >= inc_room);
+  assign sub_plain   = sub_reg + inc;
+  assign sub_wrapped = sub_reg + inc_less;
+  assign sec_plain   = sec_reg + inc_sec;
+  assign sec_carry   = sec_reg + inc_sec + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg     <= {`CPG_COUNT_W{1'b0}};
+      valid_reg     <= 1'b0;
+      sec_reg       <= {TW{1'b0}};
+      sub_reg       <= {SW{1'b0}};
+      rate_reg      <= `CPG_TIME_RATE_ONE;
+      rate_less_reg <= `CPG_TIME_RATE_ONE - `CPG_TIME_SECOND;
+      rate_room_reg <= `CPG_TIME_SECOND - `CPG_TIME_RATE_ONE;
+      due_reg       <= 1'b0;
+      changed_reg   <= 1'b0;
+      stepped_reg   <= 1'b0;
+    end else if (init) begin
+      count_reg   <= init_count;
+      valid_reg   <= 1'b0;
+      due_reg     <= 1'b0;
+      changed_reg <= 1'b0;
+      stepped_reg <= 1'b0;
+    end else begin
+      changed_reg <= advance & (due_reg | wrap);
+      stepped_reg <= advance & due_reg;
+      if (advance) begin
+        count_reg <= count_reg + 1'b1;
+        due_reg   <= change_valid & (count_reg == change_before2);
+      end else begin
+        due_reg <= change_valid & (count_reg == change_before);
+      end
+
+      if (apply_set) begin
+        valid_reg <= 1'b1;
+        sec_reg   <= change_sec;
+        sub_reg   <= change_sub;
+      end else if (advance) begin
+        sec_reg <= wrap ? sec_carry : sec_plain;
+        sub_reg <= wrap ? sub_wrapped : sub_plain;
+      end
+
+      if (apply_set | apply_step) begin
+        rate_reg      <= change_rate;
+        rate_less_reg <= change_rate_less;
+        rate_room_reg <= change_rate_room;
+      end
+    end
+  end
+
+  assign count      = count_reg;
+  assign time_valid = valid_reg;
+  assign sec        = sec_reg;
+  assign sub        = sub_reg;
+  assign rate       = rate_reg;
+  assign changed    = changed_reg;
+  assign stepped    = stepped_reg;
+
+endmodule
