@@ -1,0 +1,8 @@
++incdir+../../../rtl
+../../../rtl/cpg_ram_1r1w.v
+../../../rtl/cpg_gen_arbiter.v
+../../../rtl/cpg_pred_fetch.v
+../../../rtl/cpg_pred_lookup.v
+../../../rtl/cpg_pred.v
+../../checkers/cpg_pred_chk.sv
+tb_pred.sv
