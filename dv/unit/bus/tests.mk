@@ -1,0 +1,56 @@
+# cpg_bus unit tests
+
+TESTS += bus_axil
+bus_axil_FILES := dv/unit/bus/files.f
+bus_axil_TOP := tb_bus
+bus_axil_ARGS := +test=axil
+bus_axil_SEED := 1
+
+TESTS += bus_axil_l1l5
+bus_axil_l1l5_FILES := dv/unit/bus/files.f
+bus_axil_l1l5_TOP := tb_bus_l1l5
+bus_axil_l1l5_ARGS := +test=axil
+bus_axil_l1l5_SEED := 2
+
+TESTS += bus_dma_read
+bus_dma_read_FILES := dv/unit/bus/files.f
+bus_dma_read_TOP := tb_bus
+bus_dma_read_ARGS := +test=dma_read
+bus_dma_read_SEED := 3
+
+TESTS += bus_dma_write
+bus_dma_write_FILES := dv/unit/bus/files.f
+bus_dma_write_TOP := tb_bus
+bus_dma_write_ARGS := +test=dma_write
+bus_dma_write_SEED := 4
+
+TESTS += bus_dma_write_l1l5
+bus_dma_write_l1l5_FILES := dv/unit/bus/files.f
+bus_dma_write_l1l5_TOP := tb_bus_l1l5
+bus_dma_write_l1l5_ARGS := +test=dma_write
+bus_dma_write_l1l5_SEED := 5
+
+TESTS += bus_dma_mixed
+bus_dma_mixed_FILES := dv/unit/bus/files.f
+bus_dma_mixed_TOP := tb_bus
+bus_dma_mixed_ARGS := +test=dma_mixed
+bus_dma_mixed_SEED := 6
+
+TESTS += bus_reset
+bus_reset_FILES := dv/unit/bus/files.f
+bus_reset_TOP := tb_bus
+bus_reset_ARGS := +test=reset
+bus_reset_SEED := 7
+
+TESTS += bus_dma_mixed_verilator
+bus_dma_mixed_verilator_FILES := dv/unit/bus/files.f
+bus_dma_mixed_verilator_TOP := tb_bus
+bus_dma_mixed_verilator_ARGS := +test=dma_mixed
+bus_dma_mixed_verilator_SEED := 8
+bus_dma_mixed_verilator_SIM := verilator
+
+TESTS += bus_dma_mixed_random_state
+bus_dma_mixed_random_state_FILES := dv/unit/bus/files.f
+bus_dma_mixed_random_state_TOP := tb_bus
+bus_dma_mixed_random_state_ARGS := +test=dma_mixed --two-state=random:9 --two-state-module cpg_bus
+bus_dma_mixed_random_state_SEED := 9

@@ -1,0 +1,411 @@
+// DMA reader of cpg_bus.
+//
+// Client requests are taken round-robin through a table lookup, which returns
+// the entry count and the address range and marks the ring busy. Taken
+// requests queue for the address generator, which cuts each one into bursts at
+// 16 beats, 4 KB boundaries and the ring's end. Read data comes back in burst
+// order on one ID, so a small FIFO of issued bursts routes each beat to its
+// client, and the last beat of a request queues its commit to the table.
+`include "cpg_defs.vh"
+`include "cpg_bus_defs.vh"
+
+module cpg_bus_rd (
+    input clk,
+    input rst_n,
+
+    // clients
+    input      [                `CPG_NUM_RD_CLIENTS-1:0] rd_req_valid,
+    output reg [                `CPG_NUM_RD_CLIENTS-1:0] rd_req_ready,
+    input      [    `CPG_NUM_RD_CLIENTS*`CPG_RING_W-1:0] rd_req_ring,
+    input      [`CPG_NUM_RD_CLIENTS*`CPG_RD_COUNT_W-1:0] rd_req_count,
+    output reg [                `CPG_NUM_RD_CLIENTS-1:0] rd_data_valid,
+    output reg [                    `CPG_AXI_DATA_W-1:0] rd_data_beat,
+    output reg [                `CPG_NUM_RD_CLIENTS-1:0] rd_data_last,
+    output reg [                `CPG_NUM_RD_CLIENTS-1:0] rd_done_valid,
+    output     [`CPG_NUM_RD_CLIENTS*`CPG_RD_COUNT_W-1:0] rd_done_count,
+    output reg [                `CPG_NUM_RD_CLIENTS-1:0] rd_done_error,
+
+    // ring table
+    output                        op_valid,
+    input                         op_ready,
+    output                        op_commit,
+    output [     `CPG_RING_W-1:0] op_ring,
+    output [ `CPG_RD_COUNT_W-1:0] op_count,
+    output [                 1:0] op_resp,
+    input                         res_valid,
+    input  [     `CPG_TRES_W-1:0] res_status,
+    input                         res_error,
+    input  [ `CPG_RD_COUNT_W-1:0] res_count,
+    input  [`CPG_BEAT_ADDR_W-1:0] res_addr,
+    input  [`CPG_BEAT_ADDR_W-1:0] res_base,
+    input  [                 5:0] res_first_beats,
+    input  [                 5:0] res_second_beats,
+    input                         commit_done,
+
+    // read address and data
+    output reg                        ar_valid,
+    input                             ar_ready,
+    output reg [`CPG_BEAT_ADDR_W-1:0] ar_beat_addr,
+    output reg [                 3:0] ar_len,
+    input                             r_valid,
+    input      [ `CPG_AXI_DATA_W-1:0] r_data,
+    input      [                 1:0] r_resp,
+    input                             r_last
+);
+
+  localparam NC = `CPG_NUM_RD_CLIENTS;
+  localparam CW = 2;
+  localparam RW = `CPG_RING_W;
+  localparam NW = `CPG_RD_COUNT_W;
+  localparam AW = `CPG_BEAT_ADDR_W;
+  localparam ISSUE_W = CW + AW + 6 + 6 + AW;
+  localparam TRACK_W = CW + 1;
+
+  // per-client state
+  reg  [     NC-1:0] client_busy_reg;
+  reg  [     NC-1:0] wait_reg;
+  reg  [     NC-1:0] zero_done_reg;
+  reg  [     RW-1:0] ctx_ring_reg    [0:NC-1];
+  reg  [     NW-1:0] ctx_count_reg   [0:NC-1];
+  reg  [     NC-1:0] ctx_error_reg;
+  reg  [        1:0] ctx_resp_reg    [0:NC-1];
+  reg  [     NW-1:0] done_count_reg  [0:NC-1];
+
+  // table port
+  reg                port_valid_reg;
+  reg                port_wait_reg;
+  reg                port_commit_reg;
+  reg  [     CW-1:0] port_client_reg;
+  reg  [     RW-1:0] port_ring_reg;
+  reg  [     NW-1:0] port_count_reg;
+  reg  [        1:0] port_resp_reg;
+  reg  [     CW-1:0] last_client_reg;
+
+  // address generator
+  reg                gen_active_reg;
+  reg  [     CW-1:0] gen_client_reg;
+  reg  [     AW-1:0] gen_addr_reg;
+  reg  [        5:0] gen_rem_reg;
+  reg  [        5:0] gen_second_reg;
+  reg  [     AW-1:0] gen_base_reg;
+
+  // queues
+  wire               issue_push;
+  wire               issue_valid;
+  wire               issue_pop;
+  wire [ISSUE_W-1:0] issue_in;
+  wire [ISSUE_W-1:0] issue_out;
+  wire               track_ready;
+  wire               track_push;
+  wire [TRACK_W-1:0] track_in;
+  wire               track_valid;
+  wire               r_take;
+  wire [TRACK_W-1:0] track_out;
+  wire               track_pop;
+  wire               commit_push;
+  wire               commit_valid;
+  wire               commit_pop;
+  wire [     CW-1:0] commit_client;
+
+  // The issue and commit queues hold one entry per client at most, so they
+  // never fill, and no queue level is needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire               issue_ready;
+  wire [        2:0] issue_count;
+  wire [        2:0] track_count;
+  wire               commit_ready;
+  wire [        2:0] commit_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // lookup choice
+  wire [     NC-1:0] eligible;
+  reg                pick_valid;
+  reg  [     CW-1:0] pick;
+  wire               port_free;
+
+  genvar gi;
+  integer i;
+
+  generate
+    for (gi = 0; gi < NC; gi = gi + 1) begin : g_done_count
+      assign rd_done_count[gi*NW+:NW] = done_count_reg[gi];
+    end
+  endgenerate
+
+  assign eligible  = rd_req_valid & ~client_busy_reg & ~wait_reg & ~rd_req_ready;
+  assign port_free = ~port_valid_reg & ~port_wait_reg;
+
+  // round-robin after the last client served
+  reg [CW-1:0] candidate;
+
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick       = last_client_reg;
+    candidate  = last_client_reg;
+    for (i = NC; i >= 1; i = i - 1) begin
+      candidate = last_client_reg + i[CW-1:0];
+      if (eligible[candidate]) begin
+        pick_valid = 1'b1;
+        pick       = candidate;
+      end
+    end
+  end
+
+  // table port
+  assign op_valid   = port_valid_reg;
+  assign op_commit  = port_commit_reg;
+  assign op_ring    = port_ring_reg;
+  assign op_count   = port_count_reg;
+  assign op_resp    = port_resp_reg;
+  assign commit_pop = port_free & commit_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_valid_reg  <= 1'b0;
+      port_wait_reg   <= 1'b0;
+      last_client_reg <= {CW{1'b0}};
+    end else begin
+      if (port_free && (commit_valid || pick_valid)) begin
+        port_valid_reg <= 1'b1;
+      end else if (op_ready) begin
+        port_valid_reg <= 1'b0;
+      end
+      if (op_ready) begin
+        port_wait_reg <= 1'b1;
+      end else if (res_valid) begin
+        port_wait_reg <= 1'b0;
+      end
+      if (port_free && !commit_valid && pick_valid) begin
+        last_client_reg <= pick;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (port_free) begin
+      if (commit_valid) begin
+        port_commit_reg <= 1'b1;
+        port_client_reg <= commit_client;
+        port_ring_reg <= ctx_ring_reg[commit_client];
+        port_count_reg <= ctx_count_reg[commit_client];
+        port_resp_reg   <= ctx_error_reg[commit_client] ? ctx_resp_reg[commit_client] :
+            `CPG_AXI_RESP_OKAY;
+      end else begin
+        port_commit_reg <= 1'b0;
+        port_client_reg <= pick;
+        port_ring_reg   <= rd_req_ring[pick*RW+:RW];
+        port_count_reg  <= rd_req_count[pick*NW+:NW];
+        port_resp_reg   <= `CPG_AXI_RESP_OKAY;
+      end
+    end
+  end
+
+  // client handshakes and completions
+  assign issue_push = res_valid & ~port_commit_reg & (res_status == `CPG_TRES_TAKEN);
+  assign issue_in   = {port_client_reg, res_addr, res_first_beats, res_second_beats, res_base};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      client_busy_reg <= {NC{1'b0}};
+      wait_reg        <= {NC{1'b0}};
+      zero_done_reg   <= {NC{1'b0}};
+      rd_req_ready    <= {NC{1'b0}};
+      rd_done_valid   <= {NC{1'b0}};
+      ctx_error_reg   <= {NC{1'b0}};
+    end else begin
+      rd_req_ready  <= {NC{1'b0}};
+      rd_done_valid <= zero_done_reg;
+      zero_done_reg <= {NC{1'b0}};
+
+      if (commit_done) begin
+        wait_reg <= {NC{1'b0}};
+      end
+
+      if (port_free && !commit_valid && pick_valid) begin
+        client_busy_reg[pick] <= 1'b1;
+      end
+
+      if (res_valid && !port_commit_reg) begin
+        case (res_status)
+          `CPG_TRES_BUSY: begin
+            client_busy_reg[port_client_reg] <= 1'b0;
+            wait_reg[port_client_reg]        <= 1'b1;
+          end
+          `CPG_TRES_TAKEN: begin
+            rd_req_ready[port_client_reg] <= 1'b1;
+          end
+          default: begin
+            rd_req_ready[port_client_reg]  <= 1'b1;
+            zero_done_reg[port_client_reg] <= 1'b1;
+          end
+        endcase
+      end
+
+      for (i = 0; i < NC; i = i + 1) begin
+        if (zero_done_reg[i]) begin
+          client_busy_reg[i] <= 1'b0;
+        end
+      end
+
+      if (res_valid && port_commit_reg) begin
+        rd_done_valid[port_client_reg]   <= 1'b1;
+        client_busy_reg[port_client_reg] <= 1'b0;
+        ctx_error_reg[port_client_reg]   <= 1'b0;
+      end
+
+      // first error response of a request
+      if (r_take && r_resp[1]) begin
+        ctx_error_reg[track_out[TRACK_W-1:1]] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_valid && !port_commit_reg) begin
+      ctx_ring_reg[port_client_reg]   <= port_ring_reg;
+      ctx_count_reg[port_client_reg]  <= res_count;
+      done_count_reg[port_client_reg] <= {NW{1'b0}};
+      rd_done_error[port_client_reg]  <= res_error;
+    end
+    if (res_valid && port_commit_reg) begin
+      done_count_reg[port_client_reg] <= ctx_count_reg[port_client_reg];
+      rd_done_error[port_client_reg]  <= ctx_error_reg[port_client_reg];
+    end
+    if (r_take && r_resp[1] && !ctx_error_reg[track_out[TRACK_W-1:1]]) begin
+      ctx_resp_reg[track_out[TRACK_W-1:1]] <= r_resp;
+    end
+  end
+
+  cpg_fifo_sync #(
+      .WIDTH  (ISSUE_W),
+      .DEPTH  (NC),
+      .COUNT_W(3)
+  ) u_issue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(issue_push),
+      .s_ready(issue_ready),
+      .s_data (issue_in),
+      .m_valid(issue_valid),
+      .m_ready(issue_pop),
+      .m_data (issue_out),
+      .count  (issue_count)
+  );
+
+  // address generator
+  wire [8:0] to_boundary;
+  wire [4:0] cap;
+  wire [4:0] len;
+  wire [3:0] len_minus_one;
+  wire       ar_free;
+  wire       ar_load;
+  wire       part_end;
+
+  assign to_boundary   = 9'd256 - {1'b0, gen_addr_reg[7:0]};
+  assign cap           = (gen_rem_reg < 6'd16) ? gen_rem_reg[4:0] : 5'd16;
+  assign len           = (to_boundary < {4'd0, cap}) ? to_boundary[4:0] : cap;
+  assign len_minus_one = len[3:0] - 4'd1;
+  assign ar_free       = ~ar_valid | ar_ready;
+  assign ar_load       = gen_active_reg & ar_free & track_ready;
+  assign part_end      = ({1'b0, len} == gen_rem_reg);
+  assign issue_pop     = ~gen_active_reg & issue_valid;
+  assign track_push    = ar_load;
+  assign track_in      = {gen_client_reg, part_end & (gen_second_reg == 6'd0)};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gen_active_reg <= 1'b0;
+      ar_valid       <= 1'b0;
+    end else begin
+      if (issue_pop) begin
+        gen_active_reg <= 1'b1;
+      end else if (ar_load && part_end && (gen_second_reg == 6'd0)) begin
+        gen_active_reg <= 1'b0;
+      end
+      if (ar_load) begin
+        ar_valid <= 1'b1;
+      end else if (ar_ready) begin
+        ar_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_pop) begin
+      {gen_client_reg, gen_addr_reg, gen_rem_reg, gen_second_reg, gen_base_reg} <= issue_out;
+    end else if (ar_load) begin
+      if (part_end) begin
+        gen_addr_reg   <= gen_base_reg;
+        gen_rem_reg    <= gen_second_reg;
+        gen_second_reg <= 6'd0;
+      end else begin
+        gen_addr_reg <= gen_addr_reg + {{(AW - 5) {1'b0}}, len};
+        gen_rem_reg  <= gen_rem_reg - {1'b0, len};
+      end
+    end
+    if (ar_load) begin
+      ar_beat_addr <= gen_addr_reg;
+      ar_len       <= len_minus_one;
+    end
+  end
+
+  // bursts in flight, in issue order
+  cpg_fifo_sync #(
+      .WIDTH  (TRACK_W),
+      .DEPTH  (`CPG_AXI_MAX_OUTSTANDING),
+      .COUNT_W(3)
+  ) u_track (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(track_push),
+      .s_ready(track_ready),
+      .s_data (track_in),
+      .m_valid(track_valid),
+      .m_ready(track_pop),
+      .m_data (track_out),
+      .count  (track_count)
+  );
+
+  assign r_take      = r_valid & track_valid;
+  assign track_pop   = r_take & r_last;
+  assign commit_push = r_take & r_last & track_out[0];
+
+  // read data to the clients
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_data_valid <= {NC{1'b0}};
+      rd_data_last  <= {NC{1'b0}};
+    end else begin
+      rd_data_valid <= {NC{1'b0}};
+      rd_data_last  <= {NC{1'b0}};
+      if (r_take) begin
+        rd_data_valid[track_out[TRACK_W-1:1]] <= 1'b1;
+        rd_data_last[track_out[TRACK_W-1:1]]  <= r_last & track_out[0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) begin
+      rd_data_beat <= r_data;
+    end
+  end
+
+  // requests waiting for their table update
+  cpg_fifo_sync #(
+      .WIDTH  (CW),
+      .DEPTH  (NC),
+      .COUNT_W(3)
+  ) u_commit (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(commit_push),
+      .s_ready(commit_ready),
+      .s_data (track_out[TRACK_W-1:1]),
+      .m_valid(commit_valid),
+      .m_ready(commit_pop),
+      .m_data (commit_client),
+      .count  (commit_count)
+  );
+
+endmodule

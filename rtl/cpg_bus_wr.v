@@ -1,0 +1,406 @@
+// DMA writer of cpg_bus.
+//
+// A client's record is taken through a table lookup that checks for space and
+// reserves the entry at the tail. Taken records are cut into bursts, and the
+// address scheduler picks a record round-robin for every burst, so the two
+// clients interleave. Each burst queues its client and length for the data
+// path and for the response tracker, and the last response of a record queues
+// its commit to the table, which advances the tail or stops the ring.
+`include "cpg_defs.vh"
+`include "cpg_bus_defs.vh"
+
+module cpg_bus_wr (
+    input clk,
+    input rst_n,
+
+    // clients
+    input      [                `CPG_NUM_WR_CLIENTS-1:0] wr_req_valid,
+    output reg [                `CPG_NUM_WR_CLIENTS-1:0] wr_req_ready,
+    output reg [                `CPG_NUM_WR_CLIENTS-1:0] wr_req_accept,
+    input      [    `CPG_NUM_WR_CLIENTS*`CPG_RING_W-1:0] wr_req_ring,
+    input      [`CPG_NUM_WR_CLIENTS*`CPG_WR_BEATS_W-1:0] wr_req_beats,
+    input      [                `CPG_NUM_WR_CLIENTS-1:0] wr_data_valid,
+    output     [                `CPG_NUM_WR_CLIENTS-1:0] wr_data_ready,
+    input      [`CPG_NUM_WR_CLIENTS*`CPG_AXI_DATA_W-1:0] wr_data,
+    output reg [                `CPG_NUM_WR_CLIENTS-1:0] wr_done_valid,
+    output reg [                `CPG_NUM_WR_CLIENTS-1:0] wr_done_error,
+
+    // ring table
+    output                        op_valid,
+    input                         op_ready,
+    output                        op_commit,
+    output [     `CPG_RING_W-1:0] op_ring,
+    output [ `CPG_WR_BEATS_W-1:0] op_beats,
+    output [                 1:0] op_resp,
+    input                         res_valid,
+    input  [     `CPG_TRES_W-1:0] res_status,
+    input  [`CPG_BEAT_ADDR_W-1:0] res_addr,
+    input                         commit_done,
+
+    // write address, data and response
+    output reg                        aw_valid,
+    input                             aw_ready,
+    output reg [`CPG_BEAT_ADDR_W-1:0] aw_beat_addr,
+    output reg [                 3:0] aw_len,
+    output                            w_valid,
+    input                             w_ready,
+    output     [ `CPG_AXI_DATA_W-1:0] w_data,
+    output                            w_last,
+    input                             b_valid,
+    input      [                 1:0] b_resp
+);
+
+  localparam NC = `CPG_NUM_WR_CLIENTS;
+  localparam CW = 1;
+  localparam RW = `CPG_RING_W;
+  localparam BW = `CPG_WR_BEATS_W;
+  localparam AW = `CPG_BEAT_ADDR_W;
+  localparam DW = `CPG_AXI_DATA_W;
+  localparam ORDER_W = CW + 4;
+  localparam TRACK_W = CW + 1;
+
+  // per-client state
+  reg  [     NC-1:0] client_busy_reg;
+  reg  [     NC-1:0] wait_reg;
+  reg  [     NC-1:0] active_reg;
+  reg  [     AW-1:0] ctx_addr_reg    [0:NC-1];
+  reg  [     BW-1:0] ctx_rem_reg     [0:NC-1];
+  reg  [     RW-1:0] ctx_ring_reg    [0:NC-1];
+  reg  [     NC-1:0] ctx_error_reg;
+  reg  [        1:0] ctx_resp_reg    [0:NC-1];
+
+  // table port
+  reg                port_valid_reg;
+  reg                port_wait_reg;
+  reg                port_commit_reg;
+  reg  [     CW-1:0] port_client_reg;
+  reg  [     RW-1:0] port_ring_reg;
+  reg  [     BW-1:0] port_beats_reg;
+  reg  [        1:0] port_resp_reg;
+  reg  [     CW-1:0] last_client_reg;
+
+  // burst scheduler and data path
+  reg  [     CW-1:0] last_burst_reg;
+  reg  [        3:0] w_count_reg;
+
+  wire [     NC-1:0] eligible;
+  reg                pick_valid;
+  reg  [     CW-1:0] pick;
+  wire               port_free;
+
+  wire               commit_push;
+  wire               commit_valid;
+  wire               commit_pop;
+  wire [     CW-1:0] commit_client;
+
+  wire               order_ready;
+  wire               order_push;
+  wire [ORDER_W-1:0] order_in;
+  wire               order_valid;
+  wire               order_pop;
+  wire [ORDER_W-1:0] order_out;
+  wire               track_ready;
+  wire               track_push;
+  wire [TRACK_W-1:0] track_in;
+  wire               track_valid;
+  wire [TRACK_W-1:0] track_out;
+  wire               b_take;
+
+  // The commit queue holds one entry per client at most, so it never fills.
+  // The other queues are flow-controlled by their ready outputs alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        2:0] order_count;
+  wire [        1:0] wbuf_count;
+  wire [        2:0] track_count;
+  wire               commit_ready;
+  wire [        1:0] commit_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign eligible  = wr_req_valid & ~client_busy_reg & ~wait_reg & ~wr_req_ready;
+  assign port_free = ~port_valid_reg & ~port_wait_reg;
+
+  // round-robin after the last client served
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick       = last_client_reg;
+    if (eligible[~last_client_reg]) begin
+      pick_valid = 1'b1;
+      pick       = ~last_client_reg;
+    end else if (eligible[last_client_reg]) begin
+      pick_valid = 1'b1;
+    end
+  end
+
+  // table port
+  assign op_valid   = port_valid_reg;
+  assign op_commit  = port_commit_reg;
+  assign op_ring    = port_ring_reg;
+  assign op_beats   = port_beats_reg;
+  assign op_resp    = port_resp_reg;
+  assign commit_pop = port_free & commit_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_valid_reg  <= 1'b0;
+      port_wait_reg   <= 1'b0;
+      last_client_reg <= {CW{1'b0}};
+    end else begin
+      if (port_free && (commit_valid || pick_valid)) begin
+        port_valid_reg <= 1'b1;
+      end else if (op_ready) begin
+        port_valid_reg <= 1'b0;
+      end
+      if (op_ready) begin
+        port_wait_reg <= 1'b1;
+      end else if (res_valid) begin
+        port_wait_reg <= 1'b0;
+      end
+      if (port_free && !commit_valid && pick_valid) begin
+        last_client_reg <= pick;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (port_free) begin
+      if (commit_valid) begin
+        port_commit_reg <= 1'b1;
+        port_client_reg <= commit_client;
+        port_ring_reg <= ctx_ring_reg[commit_client];
+        port_beats_reg <= {BW{1'b0}};
+        port_resp_reg   <= ctx_error_reg[commit_client] ? ctx_resp_reg[commit_client] :
+            `CPG_AXI_RESP_OKAY;
+      end else begin
+        port_commit_reg <= 1'b0;
+        port_client_reg <= pick;
+        port_ring_reg   <= wr_req_ring[pick*RW+:RW];
+        port_beats_reg  <= wr_req_beats[pick*BW+:BW];
+        port_resp_reg   <= `CPG_AXI_RESP_OKAY;
+      end
+    end
+  end
+
+  // burst choice
+  reg           burst_valid;
+  reg  [CW-1:0] burst_client;
+  wire [AW-1:0] burst_addr;
+  wire [BW-1:0] burst_rem;
+  wire [   8:0] to_boundary;
+  wire [   4:0] cap;
+  wire [   4:0] len;
+  wire [   3:0] len_minus_one;
+  wire          aw_free;
+  wire          aw_load;
+  wire          record_end;
+
+  always @(*) begin
+    burst_valid  = 1'b0;
+    burst_client = last_burst_reg;
+    if (active_reg[~last_burst_reg]) begin
+      burst_valid  = 1'b1;
+      burst_client = ~last_burst_reg;
+    end else if (active_reg[last_burst_reg]) begin
+      burst_valid = 1'b1;
+    end
+  end
+
+  assign burst_addr    = ctx_addr_reg[burst_client];
+  assign burst_rem     = ctx_rem_reg[burst_client];
+  assign to_boundary   = 9'd256 - {1'b0, burst_addr[7:0]};
+  assign cap           = (burst_rem < 14'd16) ? burst_rem[4:0] : 5'd16;
+  assign len           = (to_boundary < {4'd0, cap}) ? to_boundary[4:0] : cap;
+  assign len_minus_one = len[3:0] - 4'd1;
+  assign aw_free       = ~aw_valid | aw_ready;
+  assign aw_load       = burst_valid & aw_free & track_ready & order_ready;
+  assign record_end    = ({9'd0, len} == burst_rem);
+  assign order_push    = aw_load;
+  assign order_in      = {burst_client, len_minus_one};
+  assign track_push    = aw_load;
+  assign track_in      = {burst_client, record_end};
+
+  // client handshakes, bursts and completions
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      client_busy_reg <= {NC{1'b0}};
+      wait_reg        <= {NC{1'b0}};
+      active_reg      <= {NC{1'b0}};
+      wr_req_ready    <= {NC{1'b0}};
+      wr_done_valid   <= {NC{1'b0}};
+      ctx_error_reg   <= {NC{1'b0}};
+      last_burst_reg  <= {CW{1'b0}};
+      aw_valid        <= 1'b0;
+    end else begin
+      wr_req_ready  <= {NC{1'b0}};
+      wr_done_valid <= {NC{1'b0}};
+
+      if (commit_done) begin
+        wait_reg <= {NC{1'b0}};
+      end
+
+      if (port_free && !commit_valid && pick_valid) begin
+        client_busy_reg[pick] <= 1'b1;
+      end
+
+      if (res_valid && !port_commit_reg) begin
+        case (res_status)
+          `CPG_TRES_BUSY: begin
+            client_busy_reg[port_client_reg] <= 1'b0;
+            wait_reg[port_client_reg]        <= 1'b1;
+          end
+          `CPG_TRES_TAKEN: begin
+            wr_req_ready[port_client_reg] <= 1'b1;
+            active_reg[port_client_reg]   <= 1'b1;
+          end
+          default: begin
+            wr_req_ready[port_client_reg]    <= 1'b1;
+            client_busy_reg[port_client_reg] <= 1'b0;
+          end
+        endcase
+      end
+
+      if (res_valid && port_commit_reg) begin
+        wr_done_valid[port_client_reg]   <= 1'b1;
+        client_busy_reg[port_client_reg] <= 1'b0;
+        ctx_error_reg[port_client_reg]   <= 1'b0;
+      end
+
+      if (aw_load) begin
+        last_burst_reg <= burst_client;
+        if (record_end) begin
+          active_reg[burst_client] <= 1'b0;
+        end
+      end
+
+      if (aw_load) begin
+        aw_valid <= 1'b1;
+      end else if (aw_ready) begin
+        aw_valid <= 1'b0;
+      end
+
+      if (b_take && b_resp[1]) begin
+        ctx_error_reg[track_out[TRACK_W-1:1]] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_valid && !port_commit_reg) begin
+      wr_req_accept[port_client_reg] <= (res_status == `CPG_TRES_TAKEN);
+      ctx_addr_reg[port_client_reg]  <= res_addr;
+      ctx_rem_reg[port_client_reg]   <= port_beats_reg;
+      ctx_ring_reg[port_client_reg]  <= port_ring_reg;
+    end
+    if (res_valid && port_commit_reg) begin
+      wr_done_error[port_client_reg] <= ctx_error_reg[port_client_reg];
+    end
+    if (aw_load) begin
+      aw_beat_addr <= burst_addr;
+      aw_len <= len_minus_one;
+      ctx_addr_reg[burst_client] <= burst_addr + {{(AW - 5) {1'b0}}, len};
+      ctx_rem_reg[burst_client] <= burst_rem - {{(BW - 5) {1'b0}}, len};
+    end
+    if (b_take && b_resp[1] && !ctx_error_reg[track_out[TRACK_W-1:1]]) begin
+      ctx_resp_reg[track_out[TRACK_W-1:1]] <= b_resp;
+    end
+  end
+
+  // burst order for the data path
+  cpg_fifo_sync #(
+      .WIDTH  (ORDER_W),
+      .DEPTH  (`CPG_AXI_MAX_OUTSTANDING),
+      .COUNT_W(3)
+  ) u_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(order_push),
+      .s_ready(order_ready),
+      .s_data (order_in),
+      .m_valid(order_valid),
+      .m_ready(order_pop),
+      .m_data (order_out),
+      .count  (order_count)
+  );
+
+  // write data
+  wire          w_client;
+  wire [   3:0] w_len;
+  wire          w_buffer_ready;
+  wire          w_push;
+  wire          w_end;
+  wire [DW-1:0] w_beat;
+
+  assign w_client = order_out[ORDER_W-1];
+  assign w_len    = order_out[3:0];
+  assign w_end    = (w_count_reg == w_len);
+  assign w_beat   = wr_data[w_client*DW+:DW];
+  assign w_push   = order_valid & w_buffer_ready & wr_data_valid[w_client];
+  assign order_pop = w_push & w_end;
+
+  generate
+    genvar gi;
+    for (gi = 0; gi < NC; gi = gi + 1) begin : g_data_ready
+      assign wr_data_ready[gi] = order_valid & w_buffer_ready & (w_client == gi);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_count_reg <= 4'd0;
+    end else if (w_push) begin
+      w_count_reg <= w_end ? 4'd0 : w_count_reg + 4'd1;
+    end
+  end
+
+  cpg_fifo_sync #(
+      .WIDTH  (DW + 1),
+      .DEPTH  (2),
+      .COUNT_W(2)
+  ) u_wbuf (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(w_push),
+      .s_ready(w_buffer_ready),
+      .s_data ({w_end, w_beat}),
+      .m_valid(w_valid),
+      .m_ready(w_ready),
+      .m_data ({w_last, w_data}),
+      .count  (wbuf_count)
+  );
+
+  // responses in burst order
+  cpg_fifo_sync #(
+      .WIDTH  (TRACK_W),
+      .DEPTH  (`CPG_AXI_MAX_OUTSTANDING),
+      .COUNT_W(3)
+  ) u_track (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(track_push),
+      .s_ready(track_ready),
+      .s_data (track_in),
+      .m_valid(track_valid),
+      .m_ready(b_take),
+      .m_data (track_out),
+      .count  (track_count)
+  );
+
+  assign b_take      = b_valid & track_valid;
+  assign commit_push = b_take & track_out[0];
+
+  cpg_fifo_sync #(
+      .WIDTH  (CW),
+      .DEPTH  (NC),
+      .COUNT_W(2)
+  ) u_commit (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(commit_push),
+      .s_ready(commit_ready),
+      .s_data (track_out[TRACK_W-1:1]),
+      .m_valid(commit_valid),
+      .m_ready(commit_pop),
+      .m_data (commit_client),
+      .count  (commit_count)
+  );
+
+endmodule
