@@ -17,9 +17,12 @@ SIM_POPPY_REFUSED = $(SIM_TEAM_REFUSED)
 SIM_POPPY_ERRORS  = $(SIM_TEAM_ERRORS)
 
 # Verilator binary build of the same testbench, from random register values.
-# ZERODLY is off because testbench delays come from plusargs.
+# ZERODLY is off because testbench delays come from plusargs. The C++ is built
+# at -O0: on the time unit's testbench that took 46 s of CPU against 155 s at
+# the default -Os, and the run went from 4 s to 17 s, so short tests gain.
 SIM_VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps \
                       --x-assign unique --x-initial unique -Wno-ZERODLY -j 2 \
+                      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                       {root}/lint/waivers.vlt -F {files} --top-module {top} \
                       -Mdir {build} -o sim
 SIM_VERILATOR_RUN     = {build}/sim +verilator+seed+{seed} +verilator+rand+reset+2 {args}
