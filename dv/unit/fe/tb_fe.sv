@@ -372,11 +372,15 @@ module tb_fe #(
   // Tests
   // -------------------------------------------------------------------------
   task automatic start_capture();
+    logic [31:0] status_before;
     // enable while the fe side is held, so count 0 is at a known edge
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     reg_write(8'h00, 32'h1);
     repeat (3) @(posedge fe_clk);
+    // no entry has reached the core since its reset
+    reg_read(8'h04, status_before);
+    if (status_before[2] !== 1'b0) fail($sformatf("COUNT_KNOWN before any sample, FE_STATUS %h", status_before));
     fe_release();
     edge0 = edge0_next;
     edge0_next = -1;
