@@ -1,0 +1,387 @@
+// Assertions for cpg_corr, its lanes and the lane datapath
+`include "cpg_defs.vh"
+`include "cpg_corr_defs.vh"
+
+// Unit ports: stream, lookups, output handshakes and block order
+module cpg_corr_chk #(
+    parameter L5_EN = 0
+) (
+    input clk,
+    input rst_n,
+    input time_break,
+
+    input                    l1_stream_valid,
+    input [`CPG_INDEX_W-1:0] l1_stream_index,
+    input                    l5_stream_valid,
+    input [`CPG_INDEX_W-1:0] l5_stream_index,
+
+    input [                      `CPG_MAX_LANES-1:0] seg_req_valid,
+    input [                      `CPG_MAX_LANES-1:0] seg_req_ready,
+    input [        `CPG_MAX_LANES*`CPG_TARGET_W-1:0] seg_req_target,
+    input [                      `CPG_MAX_LANES-1:0] seg_rsp_valid,
+    input [                      `CPG_MAX_LANES-1:0] tcfg_req_valid,
+    input [                      `CPG_MAX_LANES-1:0] tcfg_req_ready,
+    input [        `CPG_MAX_LANES*`CPG_TARGET_W-1:0] tcfg_req_target,
+    input [                      `CPG_MAX_LANES-1:0] tcfg_rsp_valid,
+    input [                      `CPG_MAX_LANES-1:0] code_req_valid,
+    input [                      `CPG_MAX_LANES-1:0] code_req_ready,
+    input [        `CPG_MAX_LANES*`CPG_TARGET_W-1:0] code_req_target,
+    input [                      `CPG_MAX_LANES-1:0] code_req_secondary,
+    input [`CPG_MAX_LANES*`CPG_CODE_WORD_ADDR_W-1:0] code_req_word,
+    input [                      `CPG_MAX_LANES-1:0] code_rsp_valid,
+    input [                      `CPG_MAX_LANES-1:0] ctab_req_valid,
+    input [                      `CPG_MAX_LANES-1:0] ctab_req_ready,
+    input [            `CPG_MAX_LANES*`CPG_CH_W-1:0] ctab_req_channel,
+    input [                      `CPG_MAX_LANES-1:0] ctab_rsp_valid,
+    input [                      `CPG_MAX_LANES-1:0] mbox_req_valid,
+    input [                      `CPG_MAX_LANES-1:0] mbox_req_ready,
+    input [            `CPG_MAX_LANES*`CPG_CH_W-1:0] mbox_req_channel,
+    input [                      `CPG_MAX_LANES-1:0] mbox_rsp_valid,
+
+    input [             `CPG_MAX_LANES-1:0] dump_valid,
+    input [             `CPG_MAX_LANES-1:0] dump_ready,
+    input [ `CPG_MAX_LANES*`CPG_DUMP_W-1:0] dump_data,
+    input [             `CPG_MAX_LANES-1:0] snap_valid,
+    input [             `CPG_MAX_LANES-1:0] snap_ready,
+    input [ `CPG_MAX_LANES*`CPG_SNAP_W-1:0] snap_data,
+    input [             `CPG_MAX_LANES-1:0] lane_done_valid,
+    input [`CPG_MAX_LANES*`CPG_BLOCK_W-1:0] lane_done_block,
+    input [                `CPG_MAX_CH-1:0] chan_running
+);
+
+  localparam NL = `CPG_MAX_LANES;
+  localparam NUM_LANES = L5_EN ? 4 : 2;
+  localparam NUM_CH = L5_EN ? 36 : 24;
+  localparam BREAK_SLACK = 64;
+
+  // ---------------------------------------------------------------------------
+  // Tracking streams: the index goes up by one a sample, except around a time break
+  // ---------------------------------------------------------------------------
+  int unsigned since_break;
+
+  always @(posedge clk) begin
+    if (!rst_n) since_break <= BREAK_SLACK;
+    else if (time_break) since_break <= 0;
+    else if (since_break < BREAK_SLACK) since_break <= since_break + 1;
+  end
+
+  genvar band;
+  generate
+    for (band = 0; band < (L5_EN ? 2 : 1); band = band + 1) begin : g_stream
+      wire                            valid = band ? l5_stream_valid : l1_stream_valid;
+      wire         [`CPG_INDEX_W-1:0] index = band ? l5_stream_index : l1_stream_index;
+      logic        [`CPG_INDEX_W-1:0] last_index;
+      bit                             have_last;
+      int unsigned                    jump_age;
+      bit                             jump_open;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          have_last <= 1'b0;
+          jump_open <= 1'b0;
+        end else begin
+          if (valid) begin
+            last_index <= index;
+            have_last  <= 1'b1;
+            if (have_last && index != last_index + 1 && since_break >= BREAK_SLACK) begin
+              jump_open <= 1'b1;
+              jump_age  <= 0;
+            end
+          end
+          if (jump_open) begin
+            jump_age <= jump_age + 1;
+            if (time_break) jump_open <= 1'b0;
+          end
+        end
+      end
+
+      stream_gapless :
+      assert property (@(posedge clk) disable iff (!rst_n) jump_open |-> jump_age < BREAK_SLACK)
+      else $error("band %0d stream index broke from %0d without a time break", band, last_index);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Lookups: requests held until ready, each answered exactly once
+  // ---------------------------------------------------------------------------
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
+      wire [4:0] req_valid = {
+        mbox_req_valid[lane],
+        ctab_req_valid[lane],
+        seg_req_valid[lane],
+        tcfg_req_valid[lane],
+        code_req_valid[lane]
+      };
+      wire [4:0] req_ready = {
+        mbox_req_ready[lane],
+        ctab_req_ready[lane],
+        seg_req_ready[lane],
+        tcfg_req_ready[lane],
+        code_req_ready[lane]
+      };
+      wire [4:0] rsp_valid = {
+        mbox_rsp_valid[lane],
+        ctab_rsp_valid[lane],
+        seg_rsp_valid[lane],
+        tcfg_rsp_valid[lane],
+        code_rsp_valid[lane]
+      };
+      wire [4:0][`CPG_TARGET_W+`CPG_CODE_WORD_ADDR_W:0] keys;
+
+      assign keys[4] = {
+        {(`CPG_TARGET_W - `CPG_CH_W + `CPG_CODE_WORD_ADDR_W + 1) {1'b0}},
+        mbox_req_channel[lane*`CPG_CH_W+:`CPG_CH_W]
+      };
+      assign keys[3] = {
+        {(`CPG_TARGET_W - `CPG_CH_W + `CPG_CODE_WORD_ADDR_W + 1) {1'b0}},
+        ctab_req_channel[lane*`CPG_CH_W+:`CPG_CH_W]
+      };
+      assign keys[2] = {
+        {(`CPG_CODE_WORD_ADDR_W + 1) {1'b0}}, seg_req_target[lane*`CPG_TARGET_W+:`CPG_TARGET_W]
+      };
+      assign keys[1] = {
+        {(`CPG_CODE_WORD_ADDR_W + 1) {1'b0}}, tcfg_req_target[lane*`CPG_TARGET_W+:`CPG_TARGET_W]
+      };
+      assign keys[0] = {
+        code_req_target[lane*`CPG_TARGET_W+:`CPG_TARGET_W],
+        code_req_secondary[lane],
+        code_req_word[lane*`CPG_CODE_WORD_ADDR_W+:`CPG_CODE_WORD_ADDR_W]
+      };
+      int owed[5];
+
+      // Next-cycle rules use registered antecedents, which every simulator here handles
+      // the same way inside nested generate loops.
+      for (genvar port = 0; port < 5; port = port + 1) begin : g_port
+        logic waited;
+        logic [`CPG_TARGET_W+`CPG_CODE_WORD_ADDR_W:0] waited_key;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            owed[port] <= 0;
+            waited     <= 1'b0;
+          end else begin
+            owed[port] <= owed[port] + (req_valid[port] && req_ready[port]) - rsp_valid[port];
+            waited     <= req_valid[port] && !req_ready[port];
+            waited_key <= keys[port];
+          end
+        end
+
+        lookup_held :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            waited |-> req_valid[port] && keys[port] == waited_key)
+        else $error("lane %0d lookup %0d dropped or changed its request before ready", lane, port);
+
+        lookup_answered_once :
+        assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[port] |-> owed[port] > 0)
+        else $error("lane %0d lookup %0d answered without a request", lane, port);
+      end
+
+
+      // Dumps and snapshots
+      logic                   dump_waited;
+      logic                   snap_waited;
+      logic [`CPG_DUMP_W-1:0] dump_last;
+      logic [`CPG_SNAP_W-1:0] snap_last;
+
+      always @(posedge clk) begin
+        dump_waited <= rst_n && dump_valid[lane] && !dump_ready[lane];
+        snap_waited <= rst_n && snap_valid[lane] && !snap_ready[lane];
+        dump_last   <= dump_data[lane*`CPG_DUMP_W+:`CPG_DUMP_W];
+        snap_last   <= snap_data[lane*`CPG_SNAP_W+:`CPG_SNAP_W];
+      end
+
+      dump_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          dump_waited |-> dump_valid[lane] && dump_data[lane*`CPG_DUMP_W+:`CPG_DUMP_W] == dump_last)
+      else $error("lane %0d dropped or changed a dump before ready", lane);
+
+      snap_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          snap_waited |-> snap_valid[lane] && snap_data[lane*`CPG_SNAP_W+:`CPG_SNAP_W] == snap_last)
+      else $error("lane %0d dropped or changed a snapshot before ready", lane);
+
+      // Blocks finish in order, one pulse each
+      logic [`CPG_BLOCK_W-1:0] last_done;
+      bit                      have_done;
+
+      always @(posedge clk) begin
+        if (!rst_n || time_break) have_done <= 1'b0;
+        else if (lane_done_valid[lane]) begin
+          have_done <= 1'b1;
+          last_done <= lane_done_block[lane*`CPG_BLOCK_W+:`CPG_BLOCK_W];
+        end
+      end
+
+      blocks_in_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lane_done_valid[lane] && have_done && !time_break |->
+          lane_done_block[lane*`CPG_BLOCK_W+:`CPG_BLOCK_W] == last_done + 1)
+      else
+        $error(
+            "lane %0d finished block %0d after %0d",
+            lane,
+            lane_done_block[lane*`CPG_BLOCK_W+:`CPG_BLOCK_W],
+            last_done
+        );
+
+      logic done_last;
+
+      always @(posedge clk) done_last <= rst_n && lane_done_valid[lane];
+
+      done_is_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n) done_last |-> !lane_done_valid[lane])
+      else $error("lane %0d held lane_done_valid", lane);
+    end
+
+    for (lane = NUM_LANES; lane < NL; lane = lane + 1) begin : g_absent
+      absent_lane_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(mbox_req_valid[lane] || ctab_req_valid[lane] || seg_req_valid[lane] ||
+            tcfg_req_valid[lane] || code_req_valid[lane] || dump_valid[lane] ||
+            snap_valid[lane] || lane_done_valid[lane]))
+      else $error("lane %0d is not in this build but drives a port", lane);
+    end
+  endgenerate
+
+  channels_of_build :
+  assert property (@(posedge clk) disable iff (!rst_n) (chan_running >> NUM_CH) == 0)
+  else $error("chan_running has a channel the build does not have");
+
+endmodule
+
+// Lane: error events, the context hazard and FIFO room
+module cpg_corr_lane_chk #(
+    parameter CH_AW = 4
+) (
+    input             clk,
+    input             rst_n,
+    input             halt,
+    input             error_event,
+    input             ctxb_read_grant,
+    input [CH_AW-1:0] ctxb_read_channel,
+    input [CH_AW-1:0] channel_reg,
+    input [      2:0] run_state_reg,
+    input             dp_dump_valid,
+    input             dump_fifo_ready,
+    input             snap_push,
+    input             snap_fifo_ready
+);
+
+  localparam [2:0] R_PLAN = 3'd0;
+
+  no_lane_error :
+  assert property (@(posedge clk) disable iff (!rst_n || halt) !error_event)
+  else $error("lane code window, sample buffer or output FIFO ran out");
+
+  // The prep stage works one plan ahead and must never read the context in use
+  context_not_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n || halt)
+      ctxb_read_grant && run_state_reg != R_PLAN |-> ctxb_read_channel != channel_reg)
+  else $error("prep read the context of channel %0d during its turn", channel_reg);
+
+  dump_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_dump_valid |-> dump_fifo_ready)
+  else $error("dump pushed into a full FIFO");
+
+  snap_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_push |-> snap_fifo_ready)
+  else $error("snapshot pushed into a full FIFO");
+
+endmodule
+
+// Datapath: every dump covers exactly one code period, counted sample by sample
+module cpg_corr_lane_dp_chk (
+    input                            clk,
+    input                            rst_n,
+    input                            load,
+    input                            skip_first,
+    input                            gen_enable,
+    input [`CPG_CORR_BLOCK_ID_W-1:0] block,
+    input [           `CPG_CH_W-1:0] channel,
+    input                            active9_reg,
+    input                            close9,
+    input                            code_epoch,
+    input                            pend_valid_reg,
+    input [        `CPG_INDEX_W-1:0] pend_index_reg,
+    input [       `CPG_PERIOD_W-1:0] pend_period_reg,
+    input                            flag_partial_reg
+);
+
+  localparam NCH = `CPG_MAX_CH;
+
+  longint unsigned        counted    [NCH];
+  longint unsigned        last_index [NCH];
+  logic            [31:0] last_period[NCH];
+  bit                     have_last  [NCH];
+
+  // the turn's channel and block are in place the cycle after the load
+  bit                     loaded;
+
+  always @(posedge clk) begin
+    loaded <= rst_n && load;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ch = 0; ch < NCH; ch++) have_last[ch] <= 1'b0;
+    end else begin
+      if (loaded && skip_first) begin
+        counted[channel]    <= 0;
+        last_index[channel] <= {block, 10'd0};
+        have_last[channel]  <= 1'b0;
+      end else if (close9) begin
+        counted[channel]     <= active9_reg ? 1 : 0;
+        last_index[channel]  <= pend_index_reg;
+        last_period[channel] <= pend_period_reg;
+        have_last[channel]   <= 1'b1;
+      end else if (active9_reg) begin
+        counted[channel] <= counted[channel] + 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && close9) begin
+      dump_covers_period :
+      assert (counted[channel] == pend_index_reg - last_index[channel])
+      else
+        $error(
+            "channel %0d dump at %0d summed %0d samples, the period has %0d",
+            channel,
+            pend_index_reg,
+            counted[channel],
+            pend_index_reg - last_index[channel]
+        );
+    end
+  end
+
+  one_dump_per_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close9 && have_last[channel] |-> pend_period_reg == last_period[channel] + 1)
+  else
+    $error(
+        "channel %0d dump of period %0d follows period %0d",
+        channel,
+        pend_period_reg,
+        last_period[channel]
+    );
+
+  first_dump_partial :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close9 |-> flag_partial_reg == !have_last[channel])
+  else $error("channel %0d partial flag wrong on the dump at %0d", channel, pend_index_reg);
+
+  one_epoch_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_epoch && gen_enable |-> !pend_valid_reg || close9)
+  else $error("channel %0d code epoch while a dump is still open", channel);
+
+endmodule
+
+bind cpg_corr cpg_corr_chk #(.L5_EN(L5_EN)) u_cpg_corr_chk (.*);
+
+bind cpg_corr_lane cpg_corr_lane_chk #(.CH_AW(CH_AW)) u_cpg_corr_lane_chk (.*);
+
+bind cpg_corr_lane_dp cpg_corr_lane_dp_chk u_cpg_corr_lane_dp_chk (.*);
