@@ -140,6 +140,8 @@
 `define CPG_CMD_NONE 2'd0
 `define CPG_CMD_START 2'd1
 `define CPG_CMD_STOP 2'd2
+// loop commands only: a mode change
+`define CPG_CMD_MODE 2'd3
 `define CPG_CMD_W 640
 `define CPG_CMD_SEQ 7:0
 `define CPG_CMD_RUN 15:8

@@ -1,0 +1,192 @@
+// Assertions for cpg_chan
+`include "cpg_defs.vh"
+
+module cpg_chan_chk #(
+    parameter L5_EN = 0
+) (
+    input clk,
+    input rst_n,
+
+    input reg_req_valid,
+    input reg_rsp_valid,
+    input [`CPG_IRQ_W-1:0] irq_event,
+
+    input [`CPG_MAX_LANES-1:0] mbox_req_valid,
+    input [`CPG_MAX_LANES-1:0] mbox_req_ready,
+    input [`CPG_MAX_LANES*`CPG_CH_W-1:0] mbox_req_channel,
+    input [`CPG_MAX_LANES-1:0] mbox_rsp_valid,
+
+    input [`CPG_MAX_CH-1:0] chan_enable,
+    input loop_cmd_valid,
+    input [1:0] loop_cmd_kind,
+    input [`CPG_MODE_W-1:0] loop_cmd_mode,
+    input [`CPG_CH_W-1:0] loop_cmd_channel,
+
+    input ho_req_valid,
+    input tcfg_req_valid,
+    input rd_req_valid,
+
+    // internal state
+    input [(L5_EN ? 36 : 24)*`CPG_CH_STATE_W-1:0] ch_state,
+    input [(L5_EN ? 36 : 24)-1:0] ch_enable,
+    input [(L5_EN ? 36 : 24)-1:0] ch_loss_pending,
+    input commit_valid,
+    input commit_ready,
+    input commit_fire,
+    input time_break
+);
+
+  localparam NUM_CH = L5_EN ? 36 : 24;
+  localparam NL = `CPG_MAX_LANES;
+
+  // one response per register request, within 64 cycles
+  integer outstanding;
+  integer wait_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+      wait_cycles <= 0;
+    end else begin
+      outstanding <= outstanding + (reg_req_valid ? 1 : 0) - (reg_rsp_valid ? 1 : 0);
+      wait_cycles <= (outstanding != 0 && !reg_rsp_valid) ? wait_cycles + 1 : 0;
+    end
+  end
+
+  rsp_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_valid |-> outstanding == 1)
+  else $error("register response without a request");
+
+  one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_req_valid |-> outstanding == 0)
+  else $error("register request while one is outstanding");
+
+  rsp_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < 64)
+  else $error("register response later than 64 cycles");
+
+  // interrupt bits
+  irq_own_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (irq_event & ~((1 << `CPG_IRQ_CHAN_STATE) | (1 << `CPG_IRQ_CHAN_CMD))) == 0)
+  else $error("interrupt outside the channel bits");
+
+  // mailbox lookups
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane = lane + 1) begin : g_lane
+      req_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mbox_req_valid[lane] && !mbox_req_ready[lane] |=> mbox_req_valid[lane] &&
+          $stable(
+          mbox_req_channel[lane*`CPG_CH_W+:`CPG_CH_W]
+      ))
+      else $error("lane %0d dropped or changed a waiting mailbox lookup", lane);
+
+      rsp_after_grant :
+      assert property (@(posedge clk) disable iff (!rst_n) mbox_rsp_valid[lane] == $past(
+          mbox_req_valid[lane] && mbox_req_ready[lane]
+      ))
+      else $error("lane %0d mailbox response not one cycle after its grant", lane);
+    end
+  endgenerate
+
+  one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mbox_req_ready))
+  else $error("more than one mailbox lookup granted");
+
+  ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (mbox_req_ready & ~mbox_req_valid) == 0)
+  else $error("mailbox ready without a request");
+
+  no_grant_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_fire |-> mbox_req_ready == 0)
+  else $error("mailbox lookup granted in a write cycle");
+
+  // loop commands
+  loop_kind_known :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_cmd_valid |-> loop_cmd_kind != 0)
+  else $error("loop command of kind 0");
+
+  loop_channel_range :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_cmd_valid |-> loop_cmd_channel < NUM_CH)
+  else $error("loop command for channel %0d", loop_cmd_channel);
+
+  loop_stop_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_cmd_valid && loop_cmd_kind == `CPG_CMD_STOP |-> loop_cmd_mode == `CPG_MODE_OFF)
+  else $error("loop STOP with a mode");
+
+  // one writer per cycle on the channel state
+  commit_between_status :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_ready)
+  else $error("commit in a cycle with a status word");
+
+  no_commit_at_break :
+  assert property (@(posedge clk) disable iff (!rst_n) time_break |-> !commit_valid)
+  else $error("commit in a time break cycle");
+
+  // enable and loss flags agree with the state
+  genvar ch;
+  generate
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_channel
+      wire [`CPG_CH_STATE_W-1:0] state = ch_state[ch*`CPG_CH_STATE_W+:`CPG_CH_STATE_W];
+
+      enable_means_active :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ch_enable[ch] |-> (state == `CPG_CH_PULL_IN || state == `CPG_CH_PLL_LOCK ||
+          state == `CPG_CH_TRACKING))
+      else $error("channel %0d enabled in state %0d", ch, state);
+
+      loss_means_lost :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ch_loss_pending[ch] |-> state == `CPG_CH_LOST)
+      else $error("channel %0d has a loss stop pending in state %0d", ch, state);
+
+      state_known :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          state != `CPG_CH_HANDOVER && state != `CPG_CH_ARMED && state <= `CPG_CH_ARMED)
+      else $error("channel %0d in reserved state %0d", ch, state);
+    end
+  endgenerate
+
+  enable_outside_build :
+  assert property (@(posedge clk) disable iff (!rst_n) (chan_enable >> NUM_CH) == 0)
+  else $error("chan_enable set for a channel outside the build");
+
+  // requests of the later handover work stay low
+  handover_ports_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ho_req_valid && !tcfg_req_valid && !rd_req_valid)
+  else $error("handover, configuration or DMA request raised");
+
+endmodule
+
+bind cpg_chan cpg_chan_chk #(
+    .L5_EN(L5_EN)
+) u_cpg_chan_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .reg_req_valid   (reg_req_valid),
+    .reg_rsp_valid   (reg_rsp_valid),
+    .irq_event       (irq_event),
+    .mbox_req_valid  (mbox_req_valid),
+    .mbox_req_ready  (mbox_req_ready),
+    .mbox_req_channel(mbox_req_channel),
+    .mbox_rsp_valid  (mbox_rsp_valid),
+    .chan_enable     (chan_enable),
+    .loop_cmd_valid  (loop_cmd_valid),
+    .loop_cmd_kind   (loop_cmd_kind),
+    .loop_cmd_mode   (loop_cmd_mode),
+    .loop_cmd_channel(loop_cmd_channel),
+    .ho_req_valid    (ho_req_valid),
+    .tcfg_req_valid  (tcfg_req_valid),
+    .rd_req_valid    (rd_req_valid),
+    .ch_state        (ch_state),
+    .ch_enable       (ch_enable),
+    .ch_loss_pending (ch_loss_pending),
+    .commit_valid    (commit_valid),
+    .commit_ready    (commit_ready),
+    .commit_fire     (commit_fire),
+    .time_break      (break_reg)
+);

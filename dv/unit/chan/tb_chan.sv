@@ -1,0 +1,1019 @@
+// Testbench for cpg_chan
+`timescale 1ns / 1ps
+`include "cpg_defs.vh"
+
+// compare any two integral values as 64 bits
+`define CHECK_EQ(what, got, want) compare(what, 64'(got), 64'(want))
+
+module tb_chan #(
+    parameter L5_EN = 0
+);
+
+  localparam NUM_CH = L5_EN ? 36 : 24;
+  localparam NL = `CPG_MAX_LANES;
+  localparam CMD_W = `CPG_CMD_W;
+
+  // register offsets
+  localparam [15:0] CH_BASE = 16'h4000;
+  localparam [15:0] GLOBAL_BASE = 16'h0c00;
+  localparam [7:0] CMD = 8'h00;
+  localparam [7:0] BLOCK = 8'h04;
+  localparam [7:0] MODE = 8'h08;
+  localparam [7:0] STATUS = 8'h0c;
+  localparam [7:0] RESULT = 8'h60;
+  localparam [7:0] LAST_BLOCK = 8'h64;
+
+  // command codes and results
+  localparam [31:0] START = 32'h1;
+  localparam [31:0] STOP = 32'h2;
+  localparam [31:0] HANDOVER = 32'h3;
+  localparam [31:0] NEXT = 32'h10;
+  localparam [3:0] LATE = 4'd1;
+  localparam [3:0] UNSUPPORTED = 4'd2;
+  localparam [3:0] BAD_MODE = 4'd3;
+  localparam [3:0] BAD_COMMAND = 4'd4;
+  localparam [3:0] BROKEN = 4'd5;
+  localparam [2:0] BY_COMMAND = 3'd1;
+  localparam [2:0] BY_LOCK = 3'd2;
+  localparam [2:0] BY_UNLOCK = 3'd3;
+  localparam [2:0] BY_LOST = 3'd4;
+  localparam [2:0] BY_BREAK = 3'd5;
+
+  string test_name;
+  integer max_cycles;
+  integer cycles;
+  integer errors;
+  integer checks;
+  reg clk;
+  reg rst_n;
+
+  // DUT ports
+  reg reg_req_valid;
+  reg reg_req_write;
+  reg [`CPG_REG_ADDR_W-1:0] reg_req_addr;
+  reg [`CPG_REG_DATA_W-1:0] reg_req_wdata;
+  wire reg_rsp_valid;
+  wire [`CPG_REG_DATA_W-1:0] reg_rsp_rdata;
+  wire reg_rsp_error;
+  wire [`CPG_IRQ_W-1:0] irq_event;
+  reg time_break;
+  reg l1_stream_valid;
+  reg [`CPG_INDEX_W-1:0] l1_stream_index;
+  reg l5_stream_valid;
+  reg [`CPG_INDEX_W-1:0] l5_stream_index;
+  reg [NL-1:0] mbox_req_valid;
+  wire [NL-1:0] mbox_req_ready;
+  reg [NL*`CPG_CH_W-1:0] mbox_req_channel;
+  wire [NL-1:0] mbox_rsp_valid;
+  wire [NL*CMD_W-1:0] mbox_rsp_data;
+  reg [`CPG_MAX_CH-1:0] chan_running;
+  wire [`CPG_MAX_CH-1:0] chan_enable;
+  wire loop_cmd_valid;
+  wire [`CPG_CH_W-1:0] loop_cmd_channel;
+  wire [`CPG_RUN_W-1:0] loop_cmd_run;
+  wire [1:0] loop_cmd_kind;
+  wire [`CPG_MODE_W-1:0] loop_cmd_mode;
+  reg lstat_valid;
+  reg [`CPG_CH_W-1:0] lstat_channel;
+  reg [`CPG_LSTAT_W-1:0] lstat_data;
+  wire ho_req_valid;
+  wire [15:0] ho_req_result;
+  wire [2:0] ho_req_peak;
+  wire tcfg_req_valid;
+  wire [`CPG_TARGET_W-1:0] tcfg_req_target;
+  wire rd_req_valid;
+  wire [`CPG_RING_W-1:0] rd_req_ring;
+  wire [`CPG_RD_COUNT_W-1:0] rd_req_count;
+
+  cpg_chan #(
+      .L5_EN(L5_EN)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_req_valid   (reg_req_valid),
+      .reg_req_write   (reg_req_write),
+      .reg_req_addr    (reg_req_addr),
+      .reg_req_wdata   (reg_req_wdata),
+      .reg_rsp_valid   (reg_rsp_valid),
+      .reg_rsp_rdata   (reg_rsp_rdata),
+      .reg_rsp_error   (reg_rsp_error),
+      .irq_event       (irq_event),
+      .time_break      (time_break),
+      .l1_stream_valid (l1_stream_valid),
+      .l1_stream_index (l1_stream_index),
+      .l5_stream_valid (l5_stream_valid),
+      .l5_stream_index (l5_stream_index),
+      .mbox_req_valid  (mbox_req_valid),
+      .mbox_req_ready  (mbox_req_ready),
+      .mbox_req_channel(mbox_req_channel),
+      .mbox_rsp_valid  (mbox_rsp_valid),
+      .mbox_rsp_data   (mbox_rsp_data),
+      .chan_running    (chan_running),
+      .chan_enable     (chan_enable),
+      .loop_cmd_valid  (loop_cmd_valid),
+      .loop_cmd_channel(loop_cmd_channel),
+      .loop_cmd_run    (loop_cmd_run),
+      .loop_cmd_kind   (loop_cmd_kind),
+      .loop_cmd_mode   (loop_cmd_mode),
+      .lstat_valid     (lstat_valid),
+      .lstat_channel   (lstat_channel),
+      .lstat_data      (lstat_data),
+      .ho_req_valid    (ho_req_valid),
+      .ho_req_ready    (1'b0),
+      .ho_req_result   (ho_req_result),
+      .ho_req_peak     (ho_req_peak),
+      .ho_rsp_valid    (1'b0),
+      .ho_rsp_ok       (1'b0),
+      .ho_rsp_seed     ({`CPG_SEED_W{1'b0}}),
+      .tcfg_req_valid  (tcfg_req_valid),
+      .tcfg_req_ready  (1'b0),
+      .tcfg_req_target (tcfg_req_target),
+      .tcfg_rsp_valid  (1'b0),
+      .tcfg_rsp_data   ({`CPG_TCFG_W{1'b0}}),
+      .rd_req_valid    (rd_req_valid),
+      .rd_req_ready    (1'b0),
+      .rd_req_ring     (rd_req_ring),
+      .rd_req_count    (rd_req_count),
+      .rd_data_valid   (1'b0),
+      .rd_data         ({`CPG_AXI_DATA_W{1'b0}}),
+      .rd_data_last    (1'b0),
+      .rd_done_valid   (1'b0),
+      .rd_done_count   ({`CPG_RD_COUNT_W{1'b0}}),
+      .rd_done_error   (1'b0)
+  );
+
+  // ---------------------------------------------------------------------
+  // Clock, watchdog, monitors
+  // ---------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #1.389 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > max_cycles) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "watchdog after %0d cycles", cycles);
+    end
+  end
+
+  typedef struct packed {
+    logic [5:0] channel;
+    logic [7:0] run;
+    logic [1:0] kind;
+    logic [1:0] mode;
+  } loop_cmd_t;
+
+  loop_cmd_t loop_seen[$];
+  integer state_irqs;
+  integer cmd_irqs;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (loop_cmd_valid) begin
+        loop_seen.push_back({loop_cmd_channel, loop_cmd_run, loop_cmd_kind, loop_cmd_mode});
+      end
+      if (irq_event[`CPG_IRQ_CHAN_STATE]) state_irqs = state_irqs + 1;
+      if (irq_event[`CPG_IRQ_CHAN_CMD]) cmd_irqs = cmd_irqs + 1;
+    end
+  end
+
+  task automatic fail(input string message);
+    errors = errors + 1;
+    $error("%s", message);
+  endtask
+
+  task automatic compare(input string what, input logic [63:0] got, input logic [63:0] want);
+    checks = checks + 1;
+    if (got !== want) fail($sformatf("%s: got 0x%0h, want 0x%0h", what, got, want));
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------
+  task automatic reg_access(input bit write, input [15:0] addr, input [31:0] wdata,
+                            output [31:0] rdata, output bit error);
+    integer waited;
+    @(negedge clk);
+    reg_req_valid = 1'b1;
+    reg_req_write = write;
+    reg_req_addr  = addr;
+    reg_req_wdata = wdata;
+    @(negedge clk);
+    reg_req_valid = 1'b0;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited = waited + 1;
+    end while (!reg_rsp_valid && waited < 100);
+    if (!reg_rsp_valid) fail($sformatf("no response to 0x%04h", addr));
+    rdata = reg_rsp_rdata;
+    error = reg_rsp_error;
+  endtask
+
+  task automatic write_reg(input [15:0] addr, input [31:0] data);
+    logic [31:0] rdata;
+    bit error;
+    reg_access(1'b1, addr, data, rdata, error);
+    if (error) fail($sformatf("write 0x%04h answered SLVERR", addr));
+  endtask
+
+  task automatic read_reg(input [15:0] addr, output [31:0] data);
+    bit error;
+    reg_access(1'b0, addr, 32'd0, data, error);
+    if (error) fail($sformatf("read 0x%04h answered SLVERR", addr));
+  endtask
+
+  task automatic expect_reg(input [15:0] addr, input [31:0] want);
+    logic [31:0] data;
+    read_reg(addr, data);
+    `CHECK_EQ($sformatf("register 0x%04h", addr), data, want);
+  endtask
+
+  task automatic expect_error(input bit write, input [15:0] addr);
+    logic [31:0] data;
+    bit error;
+    reg_access(write, addr, 32'h5a5a_5a5a, data, error);
+    checks = checks + 1;
+    if (!error) fail($sformatf("%s 0x%04h should answer SLVERR", write ? "write" : "read", addr));
+  endtask
+
+  function automatic [15:0] ch_addr(input integer ch, input [7:0] offset);
+    ch_addr = CH_BASE + 16'(ch * 128) + {8'd0, offset};
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Reference of the channels, built from the documented rules
+  // ---------------------------------------------------------------------
+  logic [31:0] stage_word[NUM_CH][32];
+  logic [CMD_W-1:0] want_entry[NUM_CH];
+  logic [CMD_W-1:0] old_entry[NUM_CH];
+  bit changing[NUM_CH];
+  logic [2:0] want_state[NUM_CH];
+  logic [2:0] want_reason[NUM_CH];
+  logic [7:0] want_run[NUM_CH];
+  logic [7:0] want_seq[NUM_CH];
+  bit want_enable[NUM_CH];
+  logic [7:0] want_count[NUM_CH];
+  logic [31:0] l1_block;
+  logic [31:0] l5_block;
+  logic [7:0] fll_count;
+  logic [7:0] pll_count;
+  logic [7:0] unlock_count;
+  integer accepted;
+  integer refused;
+  loop_cmd_t loop_want[$];
+
+  task automatic reset_reference();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      want_entry[ch]  = '0;
+      old_entry[ch]   = '0;
+      changing[ch]    = 1'b0;
+      want_state[ch]  = `CPG_CH_IDLE;
+      want_reason[ch] = 3'd0;
+      want_run[ch]    = 8'd0;
+      want_seq[ch]    = 8'd0;
+      want_enable[ch] = 1'b0;
+      want_count[ch]  = 8'd0;
+    end
+    fll_count    = 8'd4;
+    pll_count    = 8'd4;
+    unlock_count = 8'd8;
+    accepted     = 0;
+    refused      = 0;
+    l1_block     = 32'd0;
+    l5_block     = 32'd0;
+    loop_want.delete();
+  endtask
+
+  function automatic bit is_l5(input integer ch);
+    is_l5 = (L5_EN != 0) && (ch >= 24);
+  endfunction
+
+  function automatic [31:0] band_block(input integer ch);
+    band_block = is_l5(ch) ? l5_block : l1_block;
+  endfunction
+
+  // staged NCO state in the mailbox layout
+  function automatic [`CPG_NCO_STATE_W-1:0] staged_state(input integer ch);
+    logic [`CPG_NCO_STATE_W-1:0] state;
+    state = '0;
+    state[`CPG_NCO_PHASE] = {stage_word[ch][6], stage_word[ch][5], stage_word[ch][4]};
+    state[`CPG_NCO_FREQ_P] = {stage_word[ch][8], stage_word[ch][7]};
+    state[`CPG_NCO_FREQ_O] = {stage_word[ch][10], stage_word[ch][9]};
+    state[`CPG_NCO_RATE_P] = {stage_word[ch][12], stage_word[ch][11]};
+    state[`CPG_NCO_RATE_O] = {stage_word[ch][14], stage_word[ch][13]};
+    state[`CPG_NCO_JERK] = stage_word[ch][15];
+    state[`CPG_NCO_CODE_SEG] = stage_word[ch][16];
+    state[`CPG_NCO_CODE_DLL] = stage_word[ch][17];
+    state[`CPG_NCO_CODE_PERIOD] = stage_word[ch][18];
+    state[`CPG_NCO_CODE_CHIP] = stage_word[ch][19][13:0];
+    state[`CPG_NCO_CODE_FRAC] = {stage_word[ch][21][7:0], stage_word[ch][20]};
+    state[`CPG_NCO_SEC_INDEX] = stage_word[ch][22][10:0];
+    state[`CPG_NCO_PN] = stage_word[ch][23][22:0];
+    return state;
+  endfunction
+
+  function automatic [CMD_W-1:0] compose_entry(input [`CPG_NCO_STATE_W-1:0] state,
+                                               input [31:0] block, input [1:0] kind,
+                                               input [7:0] run, input [7:0] seq);
+    logic [CMD_W-1:0] entry;
+    entry = '0;
+    entry[`CPG_CMD_SEQ] = seq;
+    entry[`CPG_CMD_RUN] = run;
+    entry[`CPG_CMD_KIND] = kind;
+    entry[`CPG_CMD_BLOCK] = block;
+    entry[`CPG_CMD_STATE] = state;
+    return entry;
+  endfunction
+
+  function automatic [31:0] field_mask(input integer word);
+    case (word)
+      2: field_mask = 32'h3;
+      19: field_mask = 32'h3fff;
+      21: field_mask = 32'hff;
+      22: field_mask = 32'h7ff;
+      23: field_mask = 32'h7f_ffff;
+      default: field_mask = 32'hffff_ffff;
+    endcase
+  endfunction
+
+  // write every staging word with random values
+  task automatic stage_random(input integer ch);
+    for (int word = 4; word <= 23; word++) begin
+      stage_word[ch][word] = $urandom & field_mask(word);
+      write_reg(ch_addr(ch, 8'(word * 4)), $urandom & ~field_mask(word) | stage_word[ch][word]);
+    end
+  endtask
+
+  task automatic set_block(input bit l5, input [31:0] block);
+    logic [`CPG_INDEX_W-1:0] index;
+    index = {22'd0, block, 10'd0} + 64'($urandom_range(0, 1023));
+    @(negedge clk);
+    if (l5) begin
+      l5_stream_valid = 1'b1;
+      l5_stream_index = index;
+      l5_block = block;
+    end else begin
+      l1_stream_valid = 1'b1;
+      l1_stream_index = index;
+      l1_block = block;
+    end
+    @(negedge clk);
+    l1_stream_valid = 1'b0;
+    l5_stream_valid = 1'b0;
+    @(negedge clk);
+  endtask
+
+  function automatic [2:0] mode_state(input [1:0] mode);
+    case (mode)
+      `CPG_MODE_FLL: mode_state = `CPG_CH_PULL_IN;
+      `CPG_MODE_FLL_PLL: mode_state = `CPG_CH_PLL_LOCK;
+      default: mode_state = `CPG_CH_TRACKING;
+    endcase
+  endfunction
+
+  function automatic [1:0] state_mode(input [2:0] state);
+    case (state)
+      `CPG_CH_PULL_IN: state_mode = `CPG_MODE_FLL;
+      `CPG_CH_PLL_LOCK: state_mode = `CPG_MODE_FLL_PLL;
+      default: state_mode = `CPG_MODE_PLL;
+    endcase
+  endfunction
+
+  // Issue a command and check its outcome against the documented rules
+  task automatic command(input integer ch, input [31:0] cmd, input [31:0] block, input [1:0] mode);
+    logic [31:0] result;
+    logic [31:0] used;
+    logic [31:0] margin;
+    logic [3:0] code;
+    logic [1:0] kind;
+    bit state_before;
+    integer cmd_before;
+    kind = cmd[1:0];
+    write_reg(ch_addr(ch, BLOCK), block);
+    write_reg(ch_addr(ch, MODE), {30'd0, mode});
+    stage_word[ch][1] = block;
+    stage_word[ch][2] = {30'd0, mode};
+
+    used = cmd[4] ? band_block(ch) + 2 : block;
+    margin = block - band_block(ch) - 2;
+    code = 4'd0;
+    if (kind == 2'd1) begin
+      if (mode == 2'd0) code = BAD_MODE;
+      else if (!cmd[4] && margin[31]) code = LATE;
+    end else if (kind == 2'd2) begin
+      if (!cmd[4] && margin[31]) used = band_block(ch) + 2;
+    end else if (kind == 2'd3) begin
+      code = UNSUPPORTED;
+    end else begin
+      code = BAD_COMMAND;
+    end
+
+    old_entry[ch] = want_entry[ch];
+    changing[ch]  = (code == 0);
+    if (code == 0) begin
+      want_seq[ch] = want_seq[ch] + 1;
+      if (kind == 2'd1) begin
+        want_run[ch]   = want_run[ch] + 1;
+        want_entry[ch] = compose_entry(staged_state(ch), used, kind, want_run[ch], want_seq[ch]);
+        loop_want.push_back({6'(ch), want_run[ch], 2'd1, mode});
+        state_before = (want_state[ch] != mode_state(mode));
+        want_state[ch] = mode_state(mode);
+        want_enable[ch] = 1'b1;
+      end else begin
+        want_entry[ch] = compose_entry('0, used, kind, want_run[ch], want_seq[ch]);
+        loop_want.push_back({6'(ch), want_run[ch], 2'd2, 2'd0});
+        state_before = (want_state[ch] != `CPG_CH_IDLE);
+        want_state[ch] = `CPG_CH_IDLE;
+        want_enable[ch] = 1'b0;
+      end
+      want_reason[ch] = BY_COMMAND;
+      want_count[ch] = 8'd0;
+      accepted = accepted + 1;
+    end else begin
+      state_before = 1'b0;
+      refused = refused + 1;
+    end
+
+    cmd_before = cmd_irqs;
+    begin
+      integer irq_before;
+      irq_before = state_irqs;
+      write_reg(ch_addr(ch, CMD), cmd);
+      changing[ch] = 1'b0;
+      repeat (3) @(posedge clk);
+      `CHECK_EQ($sformatf("channel %0d state interrupts", ch), state_irqs - irq_before,
+                state_before);
+    end
+    read_reg(ch_addr(ch, RESULT), result);
+    `CHECK_EQ($sformatf("channel %0d result", ch), result, {
+              24'd0, code, code == 0 ? 2'd1 : 2'd2, kind});
+    `CHECK_EQ($sformatf("channel %0d command interrupts", ch), cmd_irqs - cmd_before, code != 0);
+    if (code == 0) expect_reg(ch_addr(ch, LAST_BLOCK), used);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Lanes and loop status
+  // ---------------------------------------------------------------------
+  integer lookups;
+
+  task automatic lookup(input integer lane, input integer ch, output [CMD_W-1:0] entry);
+    @(negedge clk);
+    mbox_req_valid[lane] = 1'b1;
+    mbox_req_channel[lane*`CPG_CH_W+:`CPG_CH_W] = 6'(ch);
+    do @(posedge clk); while (!mbox_req_ready[lane]);
+    @(negedge clk);
+    mbox_req_valid[lane] = 1'b0;
+    @(posedge clk);
+    if (!mbox_rsp_valid[lane]) fail($sformatf("lane %0d: no mailbox response", lane));
+    entry   = mbox_rsp_data[lane*CMD_W+:CMD_W];
+    lookups = lookups + 1;
+  endtask
+
+  task automatic check_entry(input integer lane, input integer ch);
+    logic [CMD_W-1:0] entry;
+    lookup(lane, ch, entry);
+    checks = checks + 1;
+    if (entry !== want_entry[ch]) begin
+      fail($sformatf(
+           "channel %0d mailbox: seq %0d run %0d kind %0d block %0d, want seq %0d run %0d kind %0d block %0d, state %s",
+           ch,
+           entry[`CPG_CMD_SEQ],
+           entry[`CPG_CMD_RUN],
+           entry[`CPG_CMD_KIND],
+           entry[`CPG_CMD_BLOCK],
+           want_entry[ch][`CPG_CMD_SEQ],
+           want_entry[ch][`CPG_CMD_RUN],
+           want_entry[ch][`CPG_CMD_KIND],
+           want_entry[ch][`CPG_CMD_BLOCK],
+           entry[`CPG_CMD_STATE] === want_entry[ch][`CPG_CMD_STATE] ? "same" : "differs"
+           ));
+    end
+  endtask
+
+  // background lookups that accept the old or the new entry of a changing channel
+  bit lanes_run;
+
+  task automatic lane_traffic(input integer lane);
+    logic [CMD_W-1:0] entry;
+    integer ch;
+    while (lanes_run) begin
+      ch = $urandom_range(0, NUM_CH - 1);
+      lookup(lane, ch, entry);
+      checks = checks + 1;
+      if (entry !== want_entry[ch] && !(changing[ch] && entry === old_entry[ch])) begin
+        fail($sformatf(
+             "lane %0d: channel %0d entry seq %0d is neither the old nor the new one",
+             lane,
+             ch,
+             entry[`CPG_CMD_SEQ]
+             ));
+      end
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+  endtask
+
+  task automatic send_lstat(input integer ch, input [31:0] data);
+    logic [2:0] state;
+    logic [7:0] threshold;
+    bit condition;
+    @(negedge clk);
+    lstat_valid   = 1'b1;
+    lstat_channel = 6'(ch);
+    lstat_data    = data;
+    @(negedge clk);
+    lstat_valid = 1'b0;
+
+    // reference judgement
+    state = want_state[ch];
+    if (state == `CPG_CH_PULL_IN || state == `CPG_CH_PLL_LOCK || state == `CPG_CH_TRACKING) begin
+      if (data[`CPG_LSTAT_LOST]) begin
+        want_state[ch]  = `CPG_CH_LOST;
+        want_reason[ch] = BY_LOST;
+        want_enable[ch] = 1'b0;
+        want_count[ch]  = 8'd0;
+        loop_want.push_back({6'(ch), want_run[ch], 2'd2, 2'd0});
+
+        // the mailbox stop follows within a few cycles
+        old_entry[ch]  = want_entry[ch];
+        changing[ch]   = 1'b1;
+        want_seq[ch]   = want_seq[ch] + 1;
+        want_entry[ch] = compose_entry('0, band_block(ch) + 2, 2'd2, want_run[ch], want_seq[ch]);
+      end else begin
+        case (state)
+          `CPG_CH_PULL_IN: begin
+            condition = data[`CPG_LSTAT_FREQ_LOCK];
+            threshold = fll_count;
+          end
+          `CPG_CH_PLL_LOCK: begin
+            condition = data[`CPG_LSTAT_PHASE_LOCK];
+            threshold = pll_count;
+          end
+          default: begin
+            condition = !data[`CPG_LSTAT_PHASE_LOCK];
+            threshold = unlock_count;
+          end
+        endcase
+        if (!condition) begin
+          want_count[ch] = 8'd0;
+        end else if (want_count[ch] + 8'd1 >= threshold) begin
+          want_count[ch] = 8'd0;
+          want_state[ch]  = (state == `CPG_CH_PULL_IN) ? `CPG_CH_PLL_LOCK :
+              (state == `CPG_CH_PLL_LOCK) ? `CPG_CH_TRACKING : `CPG_CH_PLL_LOCK;
+          want_reason[ch] = (state == `CPG_CH_TRACKING) ? BY_UNLOCK : BY_LOCK;
+          loop_want.push_back({6'(ch), want_run[ch], 2'd3, state_mode(want_state[ch])});
+        end else begin
+          want_count[ch] = want_count[ch] + 8'd1;
+        end
+      end
+    end
+  endtask
+
+  task automatic settle();
+    repeat (12) @(posedge clk);
+    for (int ch = 0; ch < NUM_CH; ch++) changing[ch] = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Checks against the reference
+  // ---------------------------------------------------------------------
+  task automatic check_channel(input integer ch);
+    logic [31:0] status;
+    read_reg(ch_addr(ch, STATUS), status);
+    `CHECK_EQ($sformatf("channel %0d state", ch), status[2:0], want_state[ch]);
+    `CHECK_EQ($sformatf("channel %0d reason", ch), status[6:4], want_reason[ch]);
+    `CHECK_EQ($sformatf("channel %0d run", ch), status[15:8], want_run[ch]);
+    `CHECK_EQ($sformatf("channel %0d seq", ch), status[23:16], want_seq[ch]);
+    `CHECK_EQ($sformatf("channel %0d enable", ch), status[24], want_enable[ch]);
+    `CHECK_EQ($sformatf("channel %0d running", ch), status[25], chan_running[ch]);
+    `CHECK_EQ($sformatf("channel %0d chan_enable", ch), chan_enable[ch], want_enable[ch]);
+  endtask
+
+  task automatic check_loop();
+    repeat (2) @(posedge clk);
+    while (loop_want.size() != 0 && loop_seen.size() != 0) begin
+      loop_cmd_t want;
+      loop_cmd_t got;
+      want = loop_want.pop_front();
+      got  = loop_seen.pop_front();
+      `CHECK_EQ("loop command", got, want);
+    end
+    `CHECK_EQ("loop commands missing", loop_want.size(), 0);
+    `CHECK_EQ("loop commands not expected", loop_seen.size(), 0);
+    loop_want.delete();
+    loop_seen.delete();
+  endtask
+
+  task automatic check_all();
+    for (int ch = 0; ch < NUM_CH; ch++) check_channel(ch);
+    for (int ch = 0; ch < NUM_CH; ch++) check_entry(ch % NL, ch);
+    expect_reg(GLOBAL_BASE + 16'h50, accepted);
+    expect_reg(GLOBAL_BASE + 16'h54, refused);
+    check_loop();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------
+  task automatic test_start();
+    logic [31:0] data;
+    set_block(1'b0, 32'd100);
+    if (L5_EN != 0) set_block(1'b1, 32'd5000);
+    expect_reg(GLOBAL_BASE + 16'h40, 32'd100);
+    expect_reg(GLOBAL_BASE + 16'h44, L5_EN != 0 ? 32'd5000 : 32'd0);
+
+    // staging read-back keeps only the field bits
+    stage_random(3);
+    for (int word = 4; word <= 23; word++) begin
+      expect_reg(ch_addr(3, 8'(word * 4)), stage_word[3][word]);
+    end
+    write_reg(ch_addr(3, MODE), 32'hffff_ffff);
+    expect_reg(ch_addr(3, MODE), 32'h3);
+    expect_reg(ch_addr(3, CMD), 32'd0);
+    expect_reg(ch_addr(3, RESULT), 32'd0);
+    expect_reg(ch_addr(3, LAST_BLOCK), 32'd0);
+
+    // exactly two blocks ahead is accepted, one is late
+    command(3, START, 32'd102, `CPG_MODE_PLL);
+    check_entry(0, 3);
+    check_channel(3);
+    command(3, START, 32'd101, `CPG_MODE_PLL);
+    check_entry(1, 3);
+
+    // lateness wraps at 2^31
+    command(3, START, 32'd102 + 32'h8000_0000, `CPG_MODE_PLL);
+    stage_random(3);
+    command(3, START, 32'd101 + 32'h8000_0000, `CPG_MODE_PLL);
+    check_entry(2, 3);
+
+    // refusals
+    command(3, START, 32'd200, `CPG_MODE_OFF);
+    command(3, HANDOVER, 32'd200, `CPG_MODE_PLL);
+    command(3, 32'd0, 32'd200, `CPG_MODE_PLL);
+    check_entry(3, 3);
+
+    // next possible block, modes
+    stage_random(5);
+    command(5, START | NEXT, 32'd7, `CPG_MODE_FLL);
+    stage_random(6);
+    command(6, START, 32'd150, `CPG_MODE_FLL_PLL);
+    stage_random(NUM_CH - 1);
+    if (L5_EN != 0) begin
+      command(NUM_CH - 1, START, 32'd5001, `CPG_MODE_PLL);
+      command(NUM_CH - 1, START, 32'd102, `CPG_MODE_PLL);
+      command(NUM_CH - 1, START, 32'd5002, `CPG_MODE_PLL);
+    end else begin
+      command(NUM_CH - 1, START, 32'd103, `CPG_MODE_PLL);
+    end
+
+    // summaries
+    @(negedge clk);
+    chan_running = 36'h5_0000_0028;
+    expect_reg(GLOBAL_BASE + 16'h00, 32'h0320_4000);
+    expect_reg(GLOBAL_BASE + 16'h20, 32'h0000_0068 | (L5_EN != 0 ? 32'd0 : 32'h0080_0000));
+    expect_reg(GLOBAL_BASE + 16'h24, L5_EN != 0 ? 32'h8 : 32'h0);
+    expect_reg(GLOBAL_BASE + 16'h28, 32'h0000_0068 | (L5_EN != 0 ? 32'd0 : 32'h0080_0000));
+    expect_reg(GLOBAL_BASE + 16'h2c, L5_EN != 0 ? 32'h8 : 32'h0);
+    expect_reg(GLOBAL_BASE + 16'h30, 32'h0000_0028);
+    expect_reg(GLOBAL_BASE + 16'h34, L5_EN != 0 ? 32'h5 : 32'h0);
+    read_reg(GLOBAL_BASE + 16'h10, data);
+    `CHECK_EQ("STATE4", data, L5_EN != 0 ? 32'h0000_4000 : 32'd0);
+    check_all();
+
+    // register map errors
+    expect_error(1'b0, ch_addr(3, 8'h68));
+    expect_error(1'b0, ch_addr(3, 8'h7c));
+    expect_error(1'b1, ch_addr(3, STATUS));
+    expect_error(1'b1, ch_addr(3, RESULT));
+    expect_error(1'b1, ch_addr(3, LAST_BLOCK));
+    expect_error(1'b0, ch_addr(NUM_CH, BLOCK));
+    expect_error(1'b1, ch_addr(NUM_CH, CMD));
+    expect_error(1'b0, ch_addr(63, STATUS));
+    expect_error(1'b0, GLOBAL_BASE + 16'h1c);
+    expect_error(1'b0, GLOBAL_BASE + 16'h3fc);
+    expect_error(1'b1, GLOBAL_BASE + 16'h50);
+    expect_error(1'b1, GLOBAL_BASE + 16'h40);
+    expect_reg(GLOBAL_BASE + 16'h60, 32'h0008_0404);
+    write_reg(GLOBAL_BASE + 16'h60, 32'hff01_0203);
+    expect_reg(GLOBAL_BASE + 16'h60, 32'h0001_0203);
+    fll_count    = 8'd3;
+    pll_count    = 8'd2;
+    unlock_count = 8'd1;
+    check_all();
+  endtask
+
+  task automatic test_stop();
+    set_block(1'b0, 32'd40);
+    if (L5_EN != 0) set_block(1'b1, 32'd90);
+    stage_random(7);
+    command(7, START, 32'd45, `CPG_MODE_PLL);
+    command(7, STOP, 32'd50, `CPG_MODE_PLL);
+    check_entry(0, 7);
+    check_channel(7);
+    command(7, STOP, 32'd41, `CPG_MODE_PLL);
+    command(7, STOP | NEXT, 32'd900, `CPG_MODE_PLL);
+    command(9, STOP, 32'd60, `CPG_MODE_OFF);
+    stage_random(7);
+    command(7, START | NEXT, 32'd0, `CPG_MODE_FLL);
+    set_block(1'b0, 32'd41);
+    command(7, STOP, 32'd42, `CPG_MODE_FLL);
+    if (L5_EN != 0) begin
+      stage_random(30);
+      command(30, START, 32'd92, `CPG_MODE_PLL);
+      command(30, STOP, 32'd91, `CPG_MODE_PLL);
+    end
+    check_all();
+  endtask
+
+  task automatic test_lock();
+    set_block(1'b0, 32'd10);
+    if (L5_EN != 0) set_block(1'b1, 32'd20);
+    stage_random(2);
+    command(2, START, 32'd12, `CPG_MODE_FLL);
+    check_loop();
+
+    // frequency lock needs four in a row
+    repeat (3) send_lstat(2, 32'h0002_0123);
+    send_lstat(2, 32'h0000_0123);
+    repeat (3) send_lstat(2, 32'h0002_0123);
+    check_channel(2);
+    send_lstat(2, 32'h0002_0123);
+    check_channel(2);
+    check_loop();
+
+    // phase lock, then unlock after eight
+    repeat (4) send_lstat(2, 32'h0003_0000);
+    check_channel(2);
+    repeat (7) send_lstat(2, 32'h0002_0000);
+    send_lstat(2, 32'h0001_0000);
+    repeat (7) send_lstat(2, 32'h0000_0000);
+    check_channel(2);
+    send_lstat(2, 32'h0000_0000);
+    check_channel(2);
+    check_loop();
+
+    // thresholds of 0 act as 1
+    write_reg(GLOBAL_BASE + 16'h60, 32'h0000_0000);
+    fll_count = 0;
+    pll_count = 0;
+    unlock_count = 0;
+    send_lstat(2, 32'h0001_0000);
+    check_channel(2);
+    send_lstat(2, 32'h0000_0000);
+    send_lstat(2, 32'h0001_0000);
+    check_channel(2);
+
+    // idle and out-of-range channels ignore status
+    send_lstat(11, 32'h00ff_ffff);
+    send_lstat(63, 32'h00ff_ffff);
+    check_channel(11);
+    check_loop();
+
+    // loss: loop stop at once, mailbox stop at the next possible block
+    set_block(1'b0, 32'd30);
+    send_lstat(2, 32'h0017_0000);
+    settle();
+    check_channel(2);
+    check_entry(0, 2);
+    expect_reg(GLOBAL_BASE + 16'h58, 32'd1);
+    send_lstat(2, 32'h0003_0000);
+    check_channel(2);
+    check_loop();
+
+    // a START clears the loss and a later loss does the same again
+    stage_random(2);
+    command(2, START, 32'd33, `CPG_MODE_PLL);
+    send_lstat(2, 32'h0010_0000);
+    settle();
+    check_entry(1, 2);
+    command(2, STOP, 32'd40, `CPG_MODE_PLL);
+    check_all();
+  endtask
+
+  task automatic test_break();
+    logic [31:0] data;
+    integer irq_before;
+    set_block(1'b0, 32'd500);
+    if (L5_EN != 0) set_block(1'b1, 32'd700);
+    for (int ch = 0; ch < 6; ch++) stage_random(ch);
+    command(1, START, 32'd502, `CPG_MODE_PLL);
+    command(4, START, 32'd503, `CPG_MODE_FLL);
+    command(0, START, 32'd9000, `CPG_MODE_FLL_PLL);
+    command(5, STOP, 32'd600, `CPG_MODE_OFF);
+    check_all();
+
+    irq_before = state_irqs;
+    @(negedge clk);
+    time_break = 1'b1;
+    @(negedge clk);
+    time_break = 1'b0;
+    repeat (4) @(posedge clk);
+    `CHECK_EQ("state interrupt at the break", state_irqs - irq_before, 1);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      want_state[ch]  = `CPG_CH_IDLE;
+      want_reason[ch] = BY_BREAK;
+      want_enable[ch] = 1'b0;
+      want_count[ch]  = 8'd0;
+      want_entry[ch]  = '0;
+    end
+    check_all();
+    expect_reg(GLOBAL_BASE + 16'h5c, 32'd1);
+
+    // status words after the break are ignored
+    send_lstat(1, 32'h0017_0000);
+    check_channel(1);
+
+    // restart from block 0, run and sequence go on
+    set_block(1'b0, 32'd0);
+    command(1, START, 32'd2, `CPG_MODE_PLL);
+    command(0, START, 32'd1, `CPG_MODE_PLL);
+    check_all();
+
+    // a break while a command is carried out refuses it
+    write_reg(ch_addr(4, BLOCK), 32'd10);
+    write_reg(ch_addr(4, MODE), 32'd3);
+    fork
+      begin
+        logic [31:0] rdata;
+        bit error;
+        reg_access(1'b1, ch_addr(4, CMD), START, rdata, error);
+      end
+      begin
+        repeat (8) @(negedge clk);
+        time_break = 1'b1;
+        @(negedge clk);
+        time_break = 1'b0;
+      end
+    join
+    refused = refused + 1;
+    read_reg(ch_addr(4, RESULT), data);
+    `CHECK_EQ("result of a command hit by a break", data, {24'd0, BROKEN, 2'd2, 2'd1});
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      want_state[ch]  = `CPG_CH_IDLE;
+      want_reason[ch] = BY_BREAK;
+      want_enable[ch] = 1'b0;
+      want_entry[ch]  = '0;
+    end
+    check_all();
+  endtask
+
+  // Commands, status words and stream progress against four lanes reading
+  task automatic test_race();
+    integer ch;
+    integer choice;
+    logic [31:0] block;
+    set_block(1'b0, 32'd1000);
+    if (L5_EN != 0) set_block(1'b1, 32'd3000);
+    for (int c = 0; c < NUM_CH; c++) stage_random(c);
+    lanes_run = 1'b1;
+    fork
+      lane_traffic(0);
+      lane_traffic(1);
+      lane_traffic(2);
+      lane_traffic(3);
+    join_none
+    for (int step = 0; step < 300; step++) begin
+      ch = $urandom_range(0, NUM_CH - 1);
+      choice = $urandom_range(0, 99);
+      block = band_block(ch) + 32'($urandom_range(0, 5));
+      if (choice < 35) begin
+        if ($urandom_range(0, 3) == 0) stage_random(ch);
+        command(ch, START | ($urandom_range(0, 4) == 0 ? NEXT : 0), block, 2'($urandom_range(0, 3
+                )));
+      end else if (choice < 50) begin
+        command(ch, STOP | ($urandom_range(0, 4) == 0 ? NEXT : 0), block, 2'd0);
+      end else if (choice < 55) begin
+        command(ch, 32'($urandom_range(0, 3)) | 32'h10, block, 2'($urandom_range(0, 3)));
+      end else if (choice < 90) begin
+        repeat ($urandom_range(1, 6)) send_lstat(ch, $urandom & 32'h0017_ffff);
+        settle();
+      end else if (choice < 95) begin
+        set_block(is_l5(ch), band_block(ch) + 32'($urandom_range(1, 3)));
+      end else begin
+        check_channel(ch);
+        check_loop();
+      end
+    end
+    lanes_run = 1'b0;
+    repeat (20) @(posedge clk);
+    check_all();
+    if (lookups < 500) fail($sformatf("only %0d lookups", lookups));
+  endtask
+
+  // Reset in the middle of commands and lookups, then an access at once
+  task automatic test_reset();
+    logic [CMD_W-1:0] entry;
+    set_block(1'b0, 32'd77);
+    for (int c = 0; c < 4; c++) stage_random(c);
+    lanes_run = 1'b1;
+    fork
+      lane_traffic(0);
+      lane_traffic(1);
+    join_none
+    command(0, START, 32'd80, `CPG_MODE_PLL);
+    command(1, START, 32'd81, `CPG_MODE_FLL);
+    fork
+      begin
+        logic [31:0] rdata;
+        bit error;
+        write_reg(ch_addr(2, BLOCK), 32'd90);
+        write_reg(ch_addr(2, MODE), 32'd3);
+        reg_access(1'b1, ch_addr(2, CMD), START, rdata, error);
+      end
+      begin
+        repeat (10) @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    lanes_run = 1'b0;
+    reg_req_valid  = 1'b0;
+    mbox_req_valid = '0;
+    lstat_valid    = 1'b0;
+    repeat (3) @(negedge clk);
+    reset_reference();
+    loop_seen.delete();
+
+    // first cycle after reset: a register read and a lookup, presented with
+    // the release
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+      expect_reg(ch_addr(0, STATUS), 32'd0);
+      begin
+        lookup(3, 0, entry);
+        `CHECK_EQ("lookup after reset", entry[63:0], 64'd0);
+        checks = checks + 1;
+        if (entry !== '0) fail("mailbox entry not zero after reset");
+      end
+    join
+    expect_reg(GLOBAL_BASE + 16'h60, 32'h0008_0404);
+    set_block(1'b0, 32'd20);
+    stage_random(0);
+    command(0, START, 32'd22, `CPG_MODE_PLL);
+    check_all();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "start";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    cycles           = 0;
+    errors           = 0;
+    checks           = 0;
+    lookups          = 0;
+    state_irqs       = 0;
+    cmd_irqs         = 0;
+    lanes_run        = 1'b0;
+    rst_n            = 1'b0;
+    reg_req_valid    = 1'b0;
+    reg_req_write    = 1'b0;
+    reg_req_addr     = '0;
+    reg_req_wdata    = '0;
+    time_break       = 1'b0;
+    l1_stream_valid  = 1'b0;
+    l1_stream_index  = '0;
+    l5_stream_valid  = 1'b0;
+    l5_stream_index  = '0;
+    mbox_req_valid   = '0;
+    mbox_req_channel = '0;
+    chan_running     = '0;
+    lstat_valid      = 1'b0;
+    lstat_channel    = '0;
+    lstat_data       = '0;
+    reset_reference();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    case (test_name)
+      "start": test_start();
+      "stop": test_stop();
+      "lock": test_lock();
+      "time_break": test_break();
+      "race": test_race();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("test %s: %0d checks, %0d lookups, %0d errors", test_name, checks, lookups, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("RESULT: PASS");
+    end else begin
+      $display("RESULT: FAIL");
+    end
+    $finish;
+  end
+
+endmodule
+
+// L1/L5 build of the same testbench
+module tb_chan_l1l5;
+  tb_chan #(.L5_EN(1)) u_tb ();
+endmodule

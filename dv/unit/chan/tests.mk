@@ -1,0 +1,87 @@
+# cpg_chan unit tests, each on both builds
+
+TESTS += chan_start
+chan_start_FILES := dv/unit/chan/files.f
+chan_start_TOP := tb_chan
+chan_start_ARGS := +test=start
+chan_start_SEED := 1
+
+TESTS += chan_start_l1l5
+chan_start_l1l5_FILES := dv/unit/chan/files.f
+chan_start_l1l5_TOP := tb_chan_l1l5
+chan_start_l1l5_ARGS := +test=start
+chan_start_l1l5_SEED := 2
+
+TESTS += chan_stop
+chan_stop_FILES := dv/unit/chan/files.f
+chan_stop_TOP := tb_chan
+chan_stop_ARGS := +test=stop
+chan_stop_SEED := 3
+
+TESTS += chan_stop_l1l5
+chan_stop_l1l5_FILES := dv/unit/chan/files.f
+chan_stop_l1l5_TOP := tb_chan_l1l5
+chan_stop_l1l5_ARGS := +test=stop
+chan_stop_l1l5_SEED := 4
+
+TESTS += chan_lock
+chan_lock_FILES := dv/unit/chan/files.f
+chan_lock_TOP := tb_chan
+chan_lock_ARGS := +test=lock
+chan_lock_SEED := 5
+
+TESTS += chan_lock_l1l5
+chan_lock_l1l5_FILES := dv/unit/chan/files.f
+chan_lock_l1l5_TOP := tb_chan_l1l5
+chan_lock_l1l5_ARGS := +test=lock
+chan_lock_l1l5_SEED := 6
+
+TESTS += chan_time_break
+chan_time_break_FILES := dv/unit/chan/files.f
+chan_time_break_TOP := tb_chan
+chan_time_break_ARGS := +test=time_break
+chan_time_break_SEED := 7
+
+TESTS += chan_time_break_l1l5
+chan_time_break_l1l5_FILES := dv/unit/chan/files.f
+chan_time_break_l1l5_TOP := tb_chan_l1l5
+chan_time_break_l1l5_ARGS := +test=time_break
+chan_time_break_l1l5_SEED := 8
+
+TESTS += chan_race
+chan_race_FILES := dv/unit/chan/files.f
+chan_race_TOP := tb_chan
+chan_race_ARGS := +test=race
+chan_race_SEED := 9
+
+TESTS += chan_race_l1l5
+chan_race_l1l5_FILES := dv/unit/chan/files.f
+chan_race_l1l5_TOP := tb_chan_l1l5
+chan_race_l1l5_ARGS := +test=race
+chan_race_l1l5_SEED := 10
+
+TESTS += chan_reset
+chan_reset_FILES := dv/unit/chan/files.f
+chan_reset_TOP := tb_chan
+chan_reset_ARGS := +test=reset
+chan_reset_SEED := 11
+
+TESTS += chan_reset_l1l5
+chan_reset_l1l5_FILES := dv/unit/chan/files.f
+chan_reset_l1l5_TOP := tb_chan_l1l5
+chan_reset_l1l5_ARGS := +test=reset
+chan_reset_l1l5_SEED := 12
+
+TESTS += chan_race_verilator
+chan_race_verilator_FILES := dv/unit/chan/files.f
+chan_race_verilator_TOP := tb_chan
+chan_race_verilator_ARGS := +test=race
+chan_race_verilator_SEED := 13
+chan_race_verilator_SIM := verilator
+
+TESTS += chan_reset_verilator
+chan_reset_verilator_FILES := dv/unit/chan/files.f
+chan_reset_verilator_TOP := tb_chan
+chan_reset_verilator_ARGS := +test=reset
+chan_reset_verilator_SEED := 14
+chan_reset_verilator_SIM := verilator
