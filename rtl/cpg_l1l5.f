@@ -2,6 +2,7 @@
 cpg_acq.v
 cpg_acqmf.v
 cpg_acqmf_filter.v
+cpg_acqmf_front.v
 cpg_acqmf_mul.v
 cpg_acqmf_nco.v
 cpg_acqmf_slot.v
@@ -48,12 +49,14 @@ cpg_gen_replica.v
 cpg_gen_tcfg.v
 cpg_loop.v
 cpg_loop_assist.v
+cpg_loop_cn0.v
 cpg_loop_cordic.v
 cpg_loop_ctab.v
 cpg_loop_divmod.v
 cpg_loop_intake.v
 cpg_loop_integ.v
 cpg_loop_lindiv.v
+cpg_loop_lock.v
 cpg_loop_log.v
 cpg_loop_mult.v
 cpg_loop_regs.v

@@ -1,0 +1,198 @@
+// Assertions for cpg_loop
+module cpg_loop_chk #(
+    parameter L5_EN = 0
+) (
+    input        clk,
+    input        rst_n,
+    input        reg_req_valid,
+    input        reg_rsp_valid,
+    input [19:0] irq_event,
+    input [ 3:0] dump_valid,
+    input [ 3:0] dump_ready,
+    input [ 3:0] dump_pending,
+    input [ 3:0] ctab_req_valid,
+    input [ 3:0] ctab_req_ready,
+    input [ 3:0] ctab_rsp_valid,
+    input        lstat_valid,
+    input        rd_req_valid,
+    input        rd_req_ready,
+    input [ 7:0] rd_req_ring,
+    input [ 4:0] rd_req_count,
+    input        rd_done_valid,
+    input        integ_busy,
+    input [ 5:0] integ_step,
+    input        cordic_done,
+    input        phase_div_done,
+    input        code_div_done,
+    input        corr_valid,
+    input [ 1:0] corr_mode
+);
+
+  localparam int NUM_CH = L5_EN ? 36 : 24;
+
+  // No transfer while in reset
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> dump_ready == 4'd0 && ctab_req_ready == 4'd0)
+  else $error("dump or lookup accepted in reset");
+
+  reset_no_request :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !rd_req_valid)
+  else $error("assistance request in reset");
+
+  // Dumps: one lane at a time, only when offered, never for a channel still in integration
+  dump_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      dump_ready
+  ) && (dump_ready & ~dump_valid) == 4'd0)
+  else $error("dump_ready %b with dump_valid %b", dump_ready, dump_valid);
+
+  dump_interlock :
+  assert property (@(posedge clk) disable iff (!rst_n) (dump_ready & dump_pending) == 4'd0)
+  else $error("dump taken for a channel with an integration in progress");
+
+  // Lookups: accepted only when asked, answered exactly two cycles later
+  genvar lane;
+  generate
+    for (lane = 0; lane < 4; lane++) begin : g_lane
+      ctab_ready_valid :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctab_req_ready[lane] |-> ctab_req_valid[lane])
+      else $error("lookup ready without a request on lane %0d", lane);
+
+      ctab_answer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctab_req_valid[lane] && ctab_req_ready[lane] |-> ##2 ctab_rsp_valid[lane])
+      else $error("lookup on lane %0d not answered in two cycles", lane);
+
+      ctab_no_extra :
+      assert property (@(posedge clk) disable iff (!rst_n) ctab_rsp_valid[lane] |-> $past(
+          ctab_req_valid[lane] && ctab_req_ready[lane], 2
+      ))
+      else $error("lookup answer on lane %0d without a request", lane);
+    end
+  endgenerate
+
+  // Register port: one answer per request, within 64 cycles
+  logic reg_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reg_open <= 1'b0;
+    end else if (reg_req_valid) begin
+      reg_open <= 1'b1;
+    end else if (reg_rsp_valid) begin
+      reg_open <= 1'b0;
+    end
+  end
+
+  reg_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_req_valid |-> ##[1:64] reg_rsp_valid)
+  else $error("register request not answered in 64 cycles");
+
+  reg_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp_valid |-> reg_open)
+  else $error("register answer without a request");
+
+  // DMA reads: held until taken, one at a time, one or two entries of an assistance ring
+  logic rd_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_open <= 1'b0;
+    end else if (rd_req_valid && rd_req_ready) begin
+      rd_open <= 1'b1;
+    end else if (rd_done_valid) begin
+      rd_open <= 1'b0;
+    end
+  end
+
+  rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req_ring
+  ) && $stable(
+      rd_req_count
+  ))
+  else $error("assistance request dropped or changed before it was taken");
+
+  rd_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> !rd_open)
+  else $error("second assistance request while one is outstanding");
+
+  rd_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> (rd_req_count == 5'd1 || rd_req_count == 5'd2) &&
+      int'(rd_req_ring) >= 64 && int'(rd_req_ring) < 64 + NUM_CH)
+  else $error("assistance request of %0d entries from ring %0d", rd_req_count, rd_req_ring);
+
+  // Status words are single pulses, interrupts only on the loop's own bits
+  lstat_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) lstat_valid |=> !lstat_valid)
+  else $error("two status words in a row");
+
+  irq_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_event & ~20'h00060) == 20'd0)
+  else $error("interrupt event on bits %h", irq_event);
+
+  // The integration schedule relies on fixed operator latencies
+  cordic_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) cordic_done |-> integ_busy && integ_step == 6'd19)
+  else $error("CORDIC finished at step %0d", integ_step);
+
+  phase_div_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_div_done |-> integ_busy && integ_step == 6'd32)
+  else $error("phase division finished at step %0d", integ_step);
+
+  code_div_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_div_done |-> integ_busy && integ_step == 6'd36)
+  else $error("code division finished at step %0d", integ_step);
+
+  corr_only_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_valid |-> corr_mode != 2'd0)
+  else $error("correction written in mode OFF");
+
+  // Cover points
+  cover_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_event[6]);
+
+  cover_underrun :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_event[5]);
+
+  cover_two_lanes_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(dump_valid) >= 2);
+
+  cover_lookup_contention :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(ctab_req_valid) >= 2);
+
+endmodule
+
+bind cpg_loop cpg_loop_chk #(
+    .L5_EN(L5_EN)
+) u_cpg_loop_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .reg_req_valid (reg_req_valid),
+    .reg_rsp_valid (reg_rsp_valid),
+    .irq_event     (irq_event),
+    .dump_valid    (dump_valid),
+    .dump_ready    (dump_ready),
+    .dump_pending  (u_intake.lane_pending),
+    .ctab_req_valid(ctab_req_valid),
+    .ctab_req_ready(ctab_req_ready),
+    .ctab_rsp_valid(ctab_rsp_valid),
+    .lstat_valid   (lstat_valid),
+    .rd_req_valid  (rd_req_valid),
+    .rd_req_ready  (rd_req_ready),
+    .rd_req_ring   (rd_req_ring),
+    .rd_req_count  (rd_req_count),
+    .rd_done_valid (rd_done_valid),
+    .integ_busy    (u_integ.busy_reg),
+    .integ_step    (u_integ.step_reg),
+    .cordic_done   (u_integ.cordic_done),
+    .phase_div_done(u_integ.phase_div_done),
+    .code_div_done (u_integ.code_div_done),
+    .corr_valid    (u_integ.corr_valid),
+    .corr_mode     (u_integ.mode_reg)
+);

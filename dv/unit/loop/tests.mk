@@ -1,0 +1,88 @@
+# cpg_loop unit tests
+
+TESTS += loop_regs
+loop_regs_FILES := dv/unit/loop/files.f
+loop_regs_TOP := tb_loop
+loop_regs_ARGS := +test=regs
+loop_regs_SEED := 1
+
+TESTS += loop_regs_l1l5
+loop_regs_l1l5_FILES := dv/unit/loop/files.f
+loop_regs_l1l5_TOP := tb_loop_l1l5
+loop_regs_l1l5_ARGS := +test=regs
+loop_regs_l1l5_SEED := 2
+
+TESTS += loop_random
+loop_random_FILES := dv/unit/loop/files.f
+loop_random_TOP := tb_loop
+loop_random_ARGS := +test=random
+loop_random_SEED := 3
+
+TESTS += loop_random_l1l5
+loop_random_l1l5_FILES := dv/unit/loop/files.f
+loop_random_l1l5_TOP := tb_loop_l1l5
+loop_random_l1l5_ARGS := +test=random
+loop_random_l1l5_SEED := 4
+
+TESTS += loop_stale
+loop_stale_FILES := dv/unit/loop/files.f
+loop_stale_TOP := tb_loop
+loop_stale_ARGS := +test=stale
+loop_stale_SEED := 5
+
+TESTS += loop_bitsync
+loop_bitsync_FILES := dv/unit/loop/files.f
+loop_bitsync_TOP := tb_loop
+loop_bitsync_ARGS := +test=bitsync
+loop_bitsync_SEED := 6
+
+TESTS += loop_underrun
+loop_underrun_FILES := dv/unit/loop/files.f
+loop_underrun_TOP := tb_loop
+loop_underrun_ARGS := +test=underrun
+loop_underrun_SEED := 7
+
+# The 60-s closed-loop jitter run at 18 dB-Hz takes well under a minute
+TESTS += loop_jitter
+loop_jitter_FILES := dv/unit/loop/files.f
+loop_jitter_TOP := tb_loop
+loop_jitter_ARGS := +test=jitter +seconds=60 +cn0=18 +max_cycles=20000000
+loop_jitter_SEED := 8
+
+TESTS += loop_switch
+loop_switch_FILES := dv/unit/loop/files.f
+loop_switch_TOP := tb_loop
+loop_switch_ARGS := +test=switch +max_cycles=20000000
+loop_switch_SEED := 9
+
+TESTS += loop_mismatch
+loop_mismatch_FILES := dv/unit/loop/files.f
+loop_mismatch_TOP := tb_loop
+loop_mismatch_ARGS := +test=mismatch +max_cycles=20000000
+loop_mismatch_SEED := 10
+
+TESTS += loop_reset
+loop_reset_FILES := dv/unit/loop/files.f
+loop_reset_TOP := tb_loop
+loop_reset_ARGS := +test=reset
+loop_reset_SEED := 11
+
+TESTS += loop_reset_l1l5
+loop_reset_l1l5_FILES := dv/unit/loop/files.f
+loop_reset_l1l5_TOP := tb_loop_l1l5
+loop_reset_l1l5_ARGS := +test=reset
+loop_reset_l1l5_SEED := 12
+
+TESTS += loop_random_verilator
+loop_random_verilator_FILES := dv/unit/loop/files.f
+loop_random_verilator_TOP := tb_loop
+loop_random_verilator_ARGS := +test=random
+loop_random_verilator_SEED := 13
+loop_random_verilator_SIM := verilator
+
+TESTS += loop_reset_l1l5_verilator
+loop_reset_l1l5_verilator_FILES := dv/unit/loop/files.f
+loop_reset_l1l5_verilator_TOP := tb_loop_l1l5
+loop_reset_l1l5_verilator_ARGS := +test=reset
+loop_reset_l1l5_verilator_SEED := 14
+loop_reset_l1l5_verilator_SIM := verilator

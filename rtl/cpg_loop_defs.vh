@@ -1,0 +1,129 @@
+// Tracking loop unit: local widths, state layouts and register offsets
+`ifndef CPG_LOOP_DEFS_VH
+`define CPG_LOOP_DEFS_VH
+
+// arithmetic widths
+`define CPG_LOOP_SUM_W 41
+`define CPG_LOOP_ANGLE_W 24
+`define CPG_LOOP_CORDIC_W 24
+`define CPG_LOOP_DLL_W 18
+`define CPG_LOOP_POW_W 64
+`define CPG_LOOP_MAG_W 29
+`define CPG_LOOP_LEN_W 5
+`define CPG_LOOP_WORD_IDX_W 25
+`define CPG_LOOP_SYM_W 32
+`define CPG_LOOP_HIST_BINS 20
+`define CPG_LOOP_HIST_W 8
+`define CPG_LOOP_CN0_W 16
+`define CPG_LOOP_COUNT_W 32
+
+// integration record, intake to integration stage
+`define CPG_LOOP_REC_W 414
+`define CPG_LOOP_REC_E_I 40:0
+`define CPG_LOOP_REC_E_Q 81:41
+`define CPG_LOOP_REC_P_I 122:82
+`define CPG_LOOP_REC_P_Q 163:123
+`define CPG_LOOP_REC_L_I 204:164
+`define CPG_LOOP_REC_L_Q 245:205
+`define CPG_LOOP_REC_N_I 286:246
+`define CPG_LOOP_REC_N_Q 327:287
+`define CPG_LOOP_REC_CHANNEL 333:328
+`define CPG_LOOP_REC_RUN 341:334
+`define CPG_LOOP_REC_LEN 346:342
+`define CPG_LOOP_REC_END 378:347
+`define CPG_LOOP_REC_DUE 410:379
+`define CPG_LOOP_REC_WIPED 411
+`define CPG_LOOP_REC_UNDERRUN 412
+`define CPG_LOOP_REC_BIT_SYNC 413
+
+// intake state word, one per channel
+`define CPG_LOOP_IST_W 530
+`define CPG_LOOP_IST_ACC 327:0
+`define CPG_LOOP_IST_COUNT 332:328
+`define CPG_LOOP_IST_WIPED 333
+`define CPG_LOOP_IST_UNDERRUN 334
+`define CPG_LOOP_IST_SIGN 335
+`define CPG_LOOP_IST_SIGN_VALID 336
+`define CPG_LOOP_IST_SIGN_PERIOD 368:337
+`define CPG_LOOP_IST_HIST 528:369
+`define CPG_LOOP_IST_SPARE 529
+
+// integration state word, one per channel
+`define CPG_LOOP_GST_W 434
+`define CPG_LOOP_GST_THETA 23:0
+`define CPG_LOOP_GST_PREV_WIPED 24
+`define CPG_LOOP_GST_PREV_VALID 25
+`define CPG_LOOP_GST_PREV_END 57:26
+`define CPG_LOOP_GST_TERM_P 121:58
+`define CPG_LOOP_GST_TERM_D 153:122
+`define CPG_LOOP_GST_STATS 154
+`define CPG_LOOP_GST_AVG_P 218:155
+`define CPG_LOOP_GST_AVG_N 282:219
+`define CPG_LOOP_GST_AVG_I 311:283
+`define CPG_LOOP_GST_AVG_Q 340:312
+`define CPG_LOOP_GST_AVG_S 381:341
+`define CPG_LOOP_GST_LOCKS 384:382
+`define CPG_LOOP_GST_LOCK_COUNTS 408:385
+`define CPG_LOOP_GST_EVER_CODE 409
+`define CPG_LOOP_GST_WINDOW 417:410
+`define CPG_LOOP_GST_MISMATCH 425:418
+`define CPG_LOOP_GST_SEQ 433:426
+
+// lock flag order within CPG_LOOP_GST_LOCKS
+`define CPG_LOOP_LOCK_PHASE 0
+`define CPG_LOOP_LOCK_FREQ 1
+`define CPG_LOOP_LOCK_CODE 2
+
+// global registers (offsets in the 0x0400 region)
+`define CPG_LOOP_REG_AVG_CTRL 8'h00
+`define CPG_LOOP_REG_LOCK_CTRL 8'h04
+`define CPG_LOOP_REG_FL_THRESH 8'h08
+`define CPG_LOOP_REG_CL_THRESH 8'h0c
+`define CPG_LOOP_REG_BS_THRESH 8'h10
+`define CPG_LOOP_REG_MM_CTRL 8'h14
+`define CPG_LOOP_REG_DUMPS 8'h20
+`define CPG_LOOP_REG_INVALID 8'h24
+`define CPG_LOOP_REG_STALE 8'h28
+`define CPG_LOOP_REG_PARTIAL 8'h2c
+`define CPG_LOOP_REG_INTEGRATIONS 8'h30
+`define CPG_LOOP_REG_DISCARDED 8'h34
+`define CPG_LOOP_REG_UNDERRUNS 8'h38
+`define CPG_LOOP_REG_MISMATCHES 8'h3c
+`define CPG_LOOP_REG_FETCH_ERRORS 8'h40
+
+// counter indices
+`define CPG_LOOP_NUM_COUNTERS 9
+`define CPG_LOOP_CNT_DUMPS 0
+`define CPG_LOOP_CNT_INVALID 1
+`define CPG_LOOP_CNT_STALE 2
+`define CPG_LOOP_CNT_PARTIAL 3
+`define CPG_LOOP_CNT_INTEGRATIONS 4
+`define CPG_LOOP_CNT_DISCARDED 5
+`define CPG_LOOP_CNT_UNDERRUNS 6
+`define CPG_LOOP_CNT_MISMATCHES 7
+`define CPG_LOOP_CNT_FETCH_ERRORS 8
+
+// per-channel registers (word index within the 64-byte block)
+`define CPG_LOOP_CH_CTRL 4'd0
+`define CPG_LOOP_CH_ASSIST_START 4'd1
+`define CPG_LOOP_CH_CN0_OFFSET 4'd2
+`define CPG_LOOP_CH_K_PP 4'd4
+`define CPG_LOOP_CH_K_PI 4'd5
+`define CPG_LOOP_CH_K_PR 4'd6
+`define CPG_LOOP_CH_K_FF 4'd7
+`define CPG_LOOP_CH_K_FR 4'd8
+`define CPG_LOOP_CH_K_DP 4'd9
+`define CPG_LOOP_CH_K_DI 4'd10
+`define CPG_LOOP_CH_SHIFT_P 4'd11
+`define CPG_LOOP_CH_SHIFT_FD 4'd12
+`define CPG_LOOP_CH_STATUS 4'd13
+`define CPG_LOOP_CH_LSTAT 4'd14
+
+// CTRL and STATUS fields
+`define CPG_LOOP_CTRL_INT_LEN 4:0
+`define CPG_LOOP_CTRL_SYM_LEN 12:8
+`define CPG_LOOP_CTRL_ASSIST_EN 16
+`define CPG_LOOP_STATUS_UNDERRUN 24
+`define CPG_LOOP_STATUS_MISMATCH 25
+
+`endif
