@@ -120,8 +120,19 @@ software must restart them.
 
 No port accepts a transfer while the logic behind it is in reset. The band
 ports ignore samples, the AXI4-Lite slave holds its ready outputs low, and the
-AXI4 master issues nothing. The exact first cycle in which each port accepts a
-transfer again is given in the sections below.
+AXI4 master issues nothing. The sections below count the first cycle in which
+a unit accepts a transfer again from the unit's own reset. Each reset pin
+reaches the units through a two-stage reset synchronizer, so at the top-level
+ports every such edge comes two edges of the same clock later. For example, the
+AXI4-Lite slave accepts a transaction offered right after ``rst_n`` rises on
+the fourth rising edge of ``clk`` after the first edge at which ``rst_n`` is
+sampled high, and never earlier.
+
+Inside ``cpg_fifo_async`` each side's reset reaches the other side as a
+request and acknowledge through the synchronizer wrapper. The other side
+therefore sees a reset two to three of its own cycles late, and entries
+written in that window are discarded with the rest of the FIFO's contents. The
+FIFO reports itself in reset for a few cycles after the reset pin is released.
 
 Register map
 ------------

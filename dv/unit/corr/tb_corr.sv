@@ -940,7 +940,7 @@ module tb_corr;
       fork
         play_blocks(first_block, num_blocks);
       join_none
-      while (stream_at < (longint'(first_block) + 4) * 1024 + 300) @(posedge clk);
+      while (stream_at < first_block * 64'sd1024 + 64'sd4396) @(posedge clk);
       rst_n <= 1'b0;
       repeat (2) @(posedge clk);
       stop_stream = 1'b1;
