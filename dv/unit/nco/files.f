@@ -1,0 +1,1 @@
+tb_nco_precision.sv
