@@ -24,21 +24,21 @@ First review
      - critical
      - The carrier NCO has a prediction part, reloaded at switches, and an
        offset part for handover and loop, which no switch touches (NCO rules).
-     - TBD
+     - ``corr_late`` and the random correlator cases (an offset part carried bit for bit across segment switches), ``loop_switch`` (a prediction step at a switch on a 3 Hz loop, no slip), ``handover_switch_error`` (bin and rate kept across a switch). The top-level ``top_segment_*`` test is listed in the known issues.
    * - The lane stored back the whole context it had loaded, so a correction or
        command written while the channel was in the lane was lost.
      - critical
      - One writer per field: a correction table written only by the loop and a
        command mailbox written only by channel control, both read by the lane at
        context load. The lane keeps the last applied sequence numbers.
-     - TBD
+     - ``corr_corr_k2`` and ``corr_model_correction_k2`` (a correction applied at block k + 2 exactly once), ``chan_race`` (commands while lanes read the mailbox).
    * - A reset of one side of the sample FIFO left the other side's pointer, so
        samples were duplicated or stale, and the PPS target survived a core
        reset.
      - critical
      - The FIFO resets as one unit, the front-end restart travels in-band, a core
        reset clears the PPS target, and an assertion checks that counts rise.
-     - TBD
+     - ``lib_fifo_async_reset*``, ``fe_fe_reset*`` and ``fe_core_reset*`` (each reset alone in mid-traffic, counts and samples checked, a sample on the first cycle after release). The top-level ``top_resets_*`` tests are listed in the known issues.
    * - A forward steering step just after a PPS made the next second due too soon
        to hand over, and an equality compare on a passed target stopped PPS for
        good.
@@ -46,19 +46,19 @@ First review
      - Time kept as seconds and sub-second samples, targets computed one to two
        blocks ahead, fire at or past the target with a late flag, one pulse for a
        step over several seconds.
-     - TBD
+     - ``time_pps*`` (steps at N_pps - 1, N_pps and N_pps + 1, forward and backward, residual against an independent time model) and ``fe_pps*``.
    * - A core reset in the middle of an AXI burst left the memory side owed beats
        and responses.
      - major
      - ``rst_n`` resets the whole AXI interface, memory side and interconnect
        included.
-     - TBD
+     - ``bus_reset`` (a core reset with bursts outstanding both ways and an access right after). The top-level ``top_reset_dma_*`` tests are listed in the known issues.
    * - An L1 measurement reported the NCO state of a pair-sum sample centred half
        a band sample late, a 0.0125-chip bias.
      - major
      - L1 snapshots report ``C - G/4`` and ``P - F/4``, exact with two more
        fraction bits.
-     - TBD
+     - The correlator lane cases of the reference model (``corr_model_*``), whose L1 snapshots carry the correction bit for bit. The 200-ms code-bias run is not in place yet (known issues).
    * - A handover read the slot's live replica state, so a slot reused before the
        handover gave the wrong start.
      - major
@@ -70,20 +70,21 @@ First review
      - major
      - Truth-state starts, idle search slots, parallel builds, short epoch and
        PPS runs at the top level, long figures at unit level.
-     - TBD
+     - The simulator rate measured at the top level and the split of jobs are recorded in the test plan.
    * - The precision row asked for more than a bit-exact ``P += F`` can give, and
        the rate target needs a wide per-sample add.
      - minor
      - ``P`` adds the whole 64-bit fraction of ``F``, the rate is shifted to the
        frequency LSB once per sample, and wide adds are split into registered
        pieces.
-     - TBD
+     - ``nco_precision`` (open-loop integration over 1 s against the exact polynomial, worst 0.0011 cycle on L5). Synthesis of the correlator at 2.78 ns showed no negative slack (see the synthesis notes).
    * - The handover engine fetched one segment at a time and judged lateness
        against the live count.
      - minor
      - Segments reach the engine through a FIFO filled by burst fetches, and
        lateness is judged against the engine's own block.
-     - not built yet
+     - ``handover_4s_l1`` (80,008 L1 blocks with 1-ms segments in 117,306
+       cycles, 1.47 cycles per block, state bit for bit with the model).
 
 Second review
 -------------
@@ -102,7 +103,7 @@ Second review
      - major
      - The replica weights the share of each sample past a chip or BOC edge in
        32nds (NCO rules, "Replica").
-     - TBD
+     - The correlator lane cases check the weighted replica bit for bit (``corr_doppler_zero`` and ``corr_model_doppler_zero_wrap`` at zero Doppler). A code-bias run at zero Doppler and several sub-sample delays is not in place yet (known issues).
    * - A rate resolution of 2^-56 cycle per sample squared rounds a 6 Hz/s^2 jerk
        to zero, a one-cycle error after 1 s that a model with the same widths
        does not see.
@@ -110,7 +111,7 @@ Second review
      - ``R_p``, ``R_o`` and ``J`` are held to 2^-72, and one rule (``R >>> 8``)
        takes the rate to the frequency LSB for the lanes, the slots, the
        handover engine and the model alike.
-     - TBD
+     - ``nco_precision`` (a 6 Hz/s^2 jerk integrated over 1 s, worst 0.0011 cycle).
    * - The dechirp restarted every coherent block and non-coherent cells ignored
        code drift, so a long search smeared its peak across bins and
        hypotheses.
@@ -124,7 +125,7 @@ Second review
      - major
      - Every start takes a new run number, carried in dumps and corrections. The
        loop and the lane ignore anything from another run.
-     - TBD
+     - ``corr_stale_corr`` and ``corr_model_stale_correction`` (a correction of an earlier run ignored after a restart), ``loop_stale`` (dumps of an earlier run ignored).
    * - Coherent cells and non-coherent sums could wrap silently, so a strong
        peak vanished from the list.
      - major
