@@ -1,32 +1,32 @@
 # Synthesis (gatesyn) of the unit tops and the two builds at the ASAP7 slow corner
 
-SYN_OUT       ?= build/syn
-SYN_THREADS   ?= 2
-SYN_SDC       ?= syn/cpg.sdc
-SYN_UNITS     ?= cpg_bus cpg_fe cpg_time cpg_pred cpg_gen cpg_corr cpg_loop cpg_chan \
-                 cpg_meas cpg_acq
-SYN_UNIT_L5   ?= 1
-SYN_PATHS     ?= 5
+SYN_OUT        ?= build/syn
+SYN_THREADS    ?= 2
+SYN_SDC        ?= syn/cpg.sdc
+SYN_UNITS      ?= cpg_bus cpg_fe cpg_time cpg_pred cpg_gen cpg_corr cpg_loop cpg_chan \
+                  cpg_meas cpg_acq
+SYN_UNIT_L5    ?= 1
+SYN_PATHS      ?= 5
 SYN_MACRO_BITS ?= 4096
-SYN_EFFORT    ?= medium
+SYN_EFFORT     ?= medium
 
 # Units read their top's file and take the other modules from the rtl folder.
 # The builds read their file lists exactly, unless SYN_TOP_FROM_RTL is 1.
 SYN_TOP_FROM_RTL ?= 0
 
-SYN_PLATFORM  ?= $(FLOW_HOME)/platforms/asap7
-SYN_LIB_DIR    = $(SYN_PLATFORM)/lib/NLDM
-SYN_LIBS      ?= $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-                 $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-                 $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-                 $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-                 $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-SYN_LEFS      ?= $(SYN_PLATFORM)/lef/asap7_tech_1x_201209.lef \
-                 $(SYN_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
-SYN_DONT_USE  ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_PLATFORM   ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR     = $(SYN_PLATFORM)/lib/NLDM
+SYN_LIBS       ?= $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_LEFS       ?= $(SYN_PLATFORM)/lef/asap7_tech_1x_201209.lef \
+                  $(SYN_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+SYN_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-SYN_RUN = gatesyn tools/synth.tcl threads=$(SYN_THREADS) effort=$(SYN_EFFORT) sdc=$(SYN_SDC) paths=$(SYN_PATHS) \
-          macro_bits=$(SYN_MACRO_BITS) libs="$(SYN_LIBS)" lefs="$(SYN_LEFS)" \
+SYN_RUN = gatesyn tools/synth.tcl threads=$(SYN_THREADS) effort=$(SYN_EFFORT) sdc=$(SYN_SDC) \
+          paths=$(SYN_PATHS) macro_bits=$(SYN_MACRO_BITS) libs="$(SYN_LIBS)" lefs="$(SYN_LEFS)" \
           dont_use="$(SYN_DONT_USE)"
 
 SYN_HEADER = top\tstatus\tcells\tregisters\tarea_um2\tmacros\tslack_ps\tslack_ideal_ps\ttns_ideal_ps\tlatest_start\tlatest_end
@@ -79,13 +79,13 @@ failed=$$(awk -F'\t' 'NR > 1 && $$2 != "ok"' $(2) | wc -l); \
 if [ $$failed -ne 0 ]; then echo "$$failed of $(words $(1)) runs did not finish"; exit 1; fi
 endef
 
-SYN_TOPS      = cpg_top_l1:rtl/cpg_l1.f cpg_top_l1l5:rtl/cpg_l1l5.f
+SYN_TOPS       = cpg_top_l1:rtl/cpg_l1.f cpg_top_l1l5:rtl/cpg_l1l5.f
 syn_top_name  = $(word 1,$(subst :, ,$(1)))
 syn_top_dir   = $(SYN_OUT)/top/$(call syn_top_name,$(1))
 syn_top_list  = $(if $(filter 1,$(SYN_TOP_FROM_RTL)),,list=$(SYN_OUT)/top/$(word 2,$(subst :, ,$(1))))
 
-SYN_UNIT_DIRS = $(addprefix $(SYN_OUT)/units/,$(SYN_UNITS))
-SYN_TOP_DIRS  = $(foreach b,$(SYN_TOPS),$(call syn_top_dir,$(b)))
+SYN_UNIT_DIRS  = $(addprefix $(SYN_OUT)/units/,$(SYN_UNITS))
+SYN_TOP_DIRS   = $(foreach b,$(SYN_TOPS),$(call syn_top_dir,$(b)))
 
 .PHONY: synth synth-units
 

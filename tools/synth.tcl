@@ -177,17 +177,17 @@ foreach pair $arg(params) {
 if {$arg(list) eq ""} {
   lappend options -library_dir $rtl
 }
-read_rtl {*}$options {*}$files
-
 set_memory_limit $arg(macro_bits)
 set_design_rules -same_polarity
 
-if {[catch {link_design} message]} {
+if {[catch {read_rtl {*}$options {*}$files; link_design} message]} {
   give_up "read failed" $message
 }
 
 # Constraints
-read_sdc $arg(sdc)
+if {[catch {read_sdc $arg(sdc)} message]} {
+  give_up "constraints failed" $message
+}
 
 if {[catch {synthesize -effort $arg(effort)} message]} {
   give_up "synthesis failed" $message
