@@ -4,7 +4,7 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := test
 
 include tools/tools.mk
--include tools/synth.mk
+include tools/synth.mk
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
 
 PYTHON     ?= python3
