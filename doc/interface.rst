@@ -293,5 +293,6 @@ Where requests meet
 .. include:: interface/corr.rst
 .. include:: interface/loop.rst
 .. include:: interface/chan.rst
+.. include:: interface/handover.rst
 .. include:: interface/meas.rst
 .. include:: interface/acq.rst

@@ -4,7 +4,10 @@
 // It reads a START's staged words from the staging RAM, checks the block
 // against the band's current block, and commits in one cycle: mailbox entry,
 // run and sequence numbers, channel state and the loop command. The register
-// write of a command is answered only after its commit or refusal.
+// write of a command is answered only after its commit or refusal. A HANDOVER
+// commits in two steps: the channel enters HANDOVER and the request goes to the
+// fast-forward engine, and the engine's answer comes back through this engine
+// as a START at the armed block, or as a drop back to IDLE.
 `include "cpg_defs.vh"
 `include "cpg_chan_defs.vh"
 
@@ -68,6 +71,16 @@ module cpg_chan #(
     input                      tcfg_rsp_valid,
     input  [  `CPG_TCFG_W-1:0] tcfg_rsp_data,
 
+    // segment lookups of the handover engine
+    output                     seg_req_valid,
+    input                      seg_req_ready,
+    output [`CPG_TARGET_W-1:0] seg_req_target,
+    input                      seg_rsp_valid,
+    input                      seg_rsp_present,
+    input  [   `CPG_SEG_W-1:0] seg_rsp_data,
+    output                     seg_pop_valid,
+    output [`CPG_TARGET_W-1:0] seg_pop_target,
+
     // DMA read client
     output                       rd_req_valid,
     input                        rd_req_ready,
@@ -102,6 +115,8 @@ module cpg_chan #(
   localparam [3:0] E_CMD_CHECK = 4'd5;
   localparam [3:0] E_CMD_COMMIT = 4'd6;
   localparam [3:0] E_LOSS = 4'd7;
+  localparam [3:0] E_HANDOVER = 4'd8;
+  localparam [4:0] HANDOVER_READS = 5'd24;
 
   // Register the time break before it fans out to every channel and into the
   // mailbox grant, which the lanes see combinationally.
@@ -163,6 +178,7 @@ module cpg_chan #(
   wire word_result = (req_word == `CPG_CHREG_RESULT);
   wire word_last_block = (req_word == `CPG_CHREG_LAST_BLOCK);
   wire word_staged = (req_word == `CPG_CHREG_BLOCK) || (req_word == `CPG_CHREG_MODE) ||
+      (req_word == `CPG_CHREG_HANDOVER) ||
       ((req_word >= `CPG_CHREG_STATE_FIRST) && (req_word <= `CPG_CHREG_STATE_LAST));
   wire word_mapped = word_cmd || word_status || word_result || word_last_block || word_staged;
   wire word_read_only = word_status || word_result || word_last_block;
@@ -178,6 +194,8 @@ module cpg_chan #(
       req_stage_index = `CPG_CHAN_STAGE_MODE;
     end else if (req_word == `CPG_CHREG_LAST_BLOCK) begin
       req_stage_index = `CPG_CHAN_STAGE_LAST_BLOCK;
+    end else if (req_word == `CPG_CHREG_HANDOVER) begin
+      req_stage_index = `CPG_CHAN_STAGE_HANDOVER;
     end else begin
       req_stage_index = req_word - 5'd2;
     end
@@ -187,6 +205,7 @@ module cpg_chan #(
       `CPG_CHREG_CODE_FRAC1: req_write_mask = 32'h0000_00ff;
       `CPG_CHREG_SEC_INDEX: req_write_mask = 32'h0000_07ff;
       `CPG_CHREG_PN_SEED: req_write_mask = 32'h007f_ffff;
+      `CPG_CHREG_HANDOVER: req_write_mask = 32'h0007_ffff;
       default: req_write_mask = 32'hffff_ffff;
     endcase
   end
@@ -218,7 +237,8 @@ module cpg_chan #(
   wire                                 commit_ready;
   reg                                  commit_valid;
   reg  [                `CPG_CH_W-1:0] commit_channel;
-  reg  [                          1:0] commit_kind;
+  reg  [       `CPG_CHAN_COMMIT_W-1:0] commit_kind;
+  wire [              `CPG_MODE_W-1:0] commit_mode;
   wire                                 state_event;
   wire [                         31:0] losses;
   wire [                         31:0] breaks;
@@ -243,7 +263,7 @@ module cpg_chan #(
       .commit_valid    (commit_valid),
       .commit_channel  (commit_channel),
       .commit_kind     (commit_kind),
-      .commit_mode     (cmd_mode_reg),
+      .commit_mode     (commit_mode),
       .state           (ch_state),
       .reason          (ch_reason),
       .run             (ch_run),
@@ -283,6 +303,13 @@ module cpg_chan #(
   reg     [                  31:0] accepted_reg;
   reg     [                  31:0] refused_reg;
   reg                              cmd_event_reg;
+  reg     [    `CPG_CHAN_HO_W-1:0] handover_word_reg;
+  reg                              ho_active_reg;
+  reg                              ho_request_reg;
+  reg                              ho_done_reg;
+  reg     [         `CPG_CH_W-1:0] ho_channel_reg;
+  reg     [                  15:0] ho_result_reg;
+  reg     [                   2:0] ho_peak_reg;
   reg                              rsp_valid_reg;
   reg     [   `CPG_REG_DATA_W-1:0] rsp_rdata_reg;
   reg                              rsp_error_reg;
@@ -317,8 +344,72 @@ module cpg_chan #(
   // run and sequence of the engine's channel
   wire [`CPG_RUN_W-1:0] engine_run = ch_run[engine_ch_reg*`CPG_RUN_W+:`CPG_RUN_W];
   wire [`CPG_SEQ_W-1:0] engine_seq = ch_seq[engine_ch_reg*`CPG_SEQ_W+:`CPG_SEQ_W];
+  wire [`CPG_CH_STATE_W-1:0] engine_state =
+      ch_state[engine_ch_reg*`CPG_CH_STATE_W+:`CPG_CH_STATE_W];
+  wire engine_running = chan_running[engine_ch_reg];
   wire commit_fire;
-  wire commit_start = (engine_reg == E_CMD_COMMIT) && (cmd_kind_reg == `CPG_CMD_START);
+  wire commit_start = (commit_kind == `CPG_CHAN_COMMIT_START);
+  wire command_handover = (cmd_kind_reg == `CPG_CHAN_CMD_HANDOVER);
+
+  // handover engine
+  wire ff_req_ready;
+  wire ff_done_valid;
+  wire [`CPG_CH_W-1:0] ff_done_channel;
+  wire ff_done_ok;
+  wire [3:0] ff_done_reason;
+  wire [`CPG_BLOCK_W-1:0] ff_done_block;
+  wire [`CPG_NCO_STATE_W-1:0] ff_done_state;
+  wire [31:0] ff_done_cycles;
+  wire handover_busy = ho_active_reg || !ff_req_ready;
+  wire handover_held = (engine_reg == E_HANDOVER) && (engine_state == `CPG_CH_HANDOVER);
+
+  cpg_chan_ff #(
+      .L5_EN(L5_EN)
+  ) u_ff (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .time_break     (break_reg),
+      .ff_req_valid   (ho_request_reg),
+      .ff_req_ready   (ff_req_ready),
+      .ff_req_channel (ho_channel_reg),
+      .ff_req_result  (ho_result_reg),
+      .ff_req_peak    (ho_peak_reg),
+      .ff_done_valid  (ff_done_valid),
+      .ff_done_channel(ff_done_channel),
+      .ff_done_ok     (ff_done_ok),
+      .ff_done_reason (ff_done_reason),
+      .ff_done_block  (ff_done_block),
+      .ff_done_state  (ff_done_state),
+      .ff_done_cycles (ff_done_cycles),
+      .l1_stream_valid(l1_stream_valid),
+      .l1_stream_index(l1_stream_index),
+      .l5_stream_valid(l5_stream_valid),
+      .l5_stream_index(l5_stream_index),
+      .ho_req_valid   (ho_req_valid),
+      .ho_req_ready   (ho_req_ready),
+      .ho_req_result  (ho_req_result),
+      .ho_req_peak    (ho_req_peak),
+      .ho_rsp_valid   (ho_rsp_valid),
+      .ho_rsp_ok      (ho_rsp_ok),
+      .ho_rsp_seed    (ho_rsp_seed),
+      .tcfg_req_valid (tcfg_req_valid),
+      .tcfg_req_ready (tcfg_req_ready),
+      .tcfg_req_target(tcfg_req_target),
+      .tcfg_rsp_valid (tcfg_rsp_valid),
+      .tcfg_rsp_data  (tcfg_rsp_data),
+      .seg_req_valid  (seg_req_valid),
+      .seg_req_ready  (seg_req_ready),
+      .seg_req_target (seg_req_target),
+      .seg_rsp_valid  (seg_rsp_valid),
+      .seg_rsp_present(seg_rsp_present),
+      .seg_rsp_data   (seg_rsp_data),
+      .seg_pop_valid  (seg_pop_valid),
+      .seg_pop_target (seg_pop_target)
+  );
+
+  // LAST_BLOCK follows every commit that writes a START or STOP entry
+  wire last_block_write = commit_fire && (((engine_reg == E_CMD_COMMIT) && !command_handover) ||
+      ((engine_reg == E_HANDOVER) && ff_done_ok));
 
   // staging RAM
   reg stage_en;
@@ -342,11 +433,11 @@ module cpg_chan #(
     end else if (engine_reg == E_CMD_READ) begin
       stage_en   = 1'b1;
       stage_addr = engine_stage_base + {5'd0, read_index_reg};
-    end else if (commit_fire && (engine_reg == E_CMD_COMMIT)) begin
+    end else if (last_block_write) begin
       stage_en    = 1'b1;
       stage_we    = 1'b1;
       stage_addr  = engine_stage_base + {5'd0, `CPG_CHAN_STAGE_LAST_BLOCK};
-      stage_wdata = block_used_reg;
+      stage_wdata = (engine_reg == E_HANDOVER) ? ff_done_block : block_used_reg;
     end
   end
 
@@ -365,7 +456,7 @@ module cpg_chan #(
 
   // commit gate: the state machines must be free and no time break pending
   wire commit_wanted = ((engine_reg == E_CMD_COMMIT) && (refuse_reg == `CPG_CHAN_REFUSE_NONE)) ||
-      ((engine_reg == E_LOSS) && ch_loss_pending[engine_index]);
+      ((engine_reg == E_LOSS) && ch_loss_pending[engine_index]) || handover_held;
   assign commit_fire = commit_wanted && commit_ready && !break_reg && !break_seen_reg;
 
   always @* begin
@@ -373,17 +464,40 @@ module cpg_chan #(
     commit_channel = engine_ch_reg;
     if (engine_reg == E_LOSS) begin
       commit_kind = `CPG_CHAN_COMMIT_LOSS;
+    end else if (engine_reg == E_HANDOVER) begin
+      commit_kind = ff_done_ok ? `CPG_CHAN_COMMIT_START : `CPG_CHAN_COMMIT_DROP;
     end else if (cmd_kind_reg == `CPG_CMD_START) begin
       commit_kind = `CPG_CHAN_COMMIT_START;
+    end else if (command_handover) begin
+      commit_kind = `CPG_CHAN_COMMIT_HANDOVER;
     end else begin
       commit_kind = `CPG_CHAN_COMMIT_STOP;
     end
   end
 
+  // a handed-over channel starts in pull-in
+  assign commit_mode = (engine_reg == E_HANDOVER) ? `CPG_MODE_FLL : cmd_mode_reg;
+
   // mailbox entry of a commit
+  wire entry_write = commit_fire && (commit_kind != `CPG_CHAN_COMMIT_HANDOVER) &&
+      (commit_kind != `CPG_CHAN_COMMIT_DROP);
   wire [`CPG_NCO_STATE_W-1:0] start_state;
-  wire [`CPG_NCO_STATE_W-1:0] entry_state = commit_start ? start_state : {`CPG_NCO_STATE_W{1'b0}};
-  wire [`CPG_BLOCK_W-1:0] entry_block = (engine_reg == E_LOSS) ? engine_block_next : block_used_reg;
+  wire [`CPG_NCO_STATE_W-1:0] entry_start_state = (engine_reg == E_HANDOVER) ? ff_done_state :
+      start_state;
+  wire [`CPG_NCO_STATE_W-1:0] entry_state = commit_start ? entry_start_state :
+      {`CPG_NCO_STATE_W{1'b0}};
+  reg [`CPG_BLOCK_W-1:0] entry_block;
+
+  always @* begin
+    if (engine_reg == E_LOSS) begin
+      entry_block = engine_block_next;
+    end else if (engine_reg == E_HANDOVER) begin
+      entry_block = ff_done_block;
+    end else begin
+      entry_block = block_used_reg;
+    end
+  end
+
   wire [1:0] entry_kind = commit_start ? `CPG_CMD_START : `CPG_CMD_STOP;
   wire [`CPG_RUN_W-1:0] entry_run = commit_start ? engine_run + 1'b1 : engine_run;
   wire [`CPG_SEQ_W-1:0] entry_seq = engine_seq + 1'b1;
@@ -404,7 +518,7 @@ module cpg_chan #(
       .clk             (clk),
       .rst_n           (rst_n),
       .time_break      (break_reg),
-      .wr_valid        (commit_fire),
+      .wr_valid        (entry_write),
       .wr_index        (engine_index),
       .wr_data         (entry),
       .mbox_req_valid  (mbox_req_valid),
@@ -493,7 +607,9 @@ module cpg_chan #(
     engine_next = engine_reg;
     case (engine_reg)
       E_IDLE: begin
-        if (loss_any && (prefer_loss_reg || !req_pending_reg)) begin
+        if (ho_done_reg) begin
+          engine_next = E_HANDOVER;
+        end else if (loss_any && (prefer_loss_reg || !req_pending_reg)) begin
           engine_next = E_LOSS;
         end else if (req_pending_reg) begin
           engine_next = E_REQUEST;
@@ -530,6 +646,11 @@ module cpg_chan #(
           engine_next = E_IDLE;
         end
       end
+      E_HANDOVER: begin
+        if (commit_fire || break_reg || break_seen_reg || !handover_held) begin
+          engine_next = E_IDLE;
+        end
+      end
       default: engine_next = E_IDLE;
     endcase
   end
@@ -538,6 +659,9 @@ module cpg_chan #(
   wire command_done = (engine_reg == E_CMD_COMMIT) && (engine_next == E_IDLE);
   wire [`CPG_CHAN_REFUSE_W-1:0] final_refuse = (refuse_reg != `CPG_CHAN_REFUSE_NONE) ? refuse_reg :
       (commit_fire ? `CPG_CHAN_REFUSE_NONE : `CPG_CHAN_REFUSE_TIME_BREAK);
+  wire handover_done = (engine_reg == E_HANDOVER) && (engine_next == E_IDLE);
+  wire handover_kept = commit_fire && ff_done_ok;
+  wire [3:0] handover_code = commit_fire ? ff_done_reason : `CPG_CHAN_REFUSE_TIME_BREAK;
   integer ch;
 
   always @(posedge clk) begin
@@ -567,6 +691,13 @@ module cpg_chan #(
       rsp_valid_reg        <= 1'b0;
       rsp_rdata_reg        <= {`CPG_REG_DATA_W{1'b0}};
       rsp_error_reg        <= 1'b0;
+      handover_word_reg    <= {`CPG_CHAN_HO_W{1'b0}};
+      ho_active_reg        <= 1'b0;
+      ho_request_reg       <= 1'b0;
+      ho_done_reg          <= 1'b0;
+      ho_channel_reg       <= {`CPG_CH_W{1'b0}};
+      ho_result_reg        <= 16'd0;
+      ho_peak_reg          <= 3'd0;
       fll_count_reg        <= `CPG_CHAN_FLL_COUNT_RESET;
       pll_count_reg        <= `CPG_CHAN_PLL_COUNT_RESET;
       unlock_count_reg     <= `CPG_CHAN_UNLOCK_COUNT_RESET;
@@ -596,9 +727,19 @@ module cpg_chan #(
         break_seen_reg <= 1'b1;
       end
 
+      // handover engine handshake
+      if (ho_request_reg && ff_req_ready) begin
+        ho_request_reg <= 1'b0;
+      end
+      if (ff_done_valid && ho_active_reg) begin
+        ho_done_reg <= 1'b1;
+      end
+
       case (engine_reg)
         E_IDLE: begin
-          if (loss_any && (prefer_loss_reg || !req_pending_reg)) begin
+          if (ho_done_reg) begin
+            engine_ch_reg <= ff_done_channel;
+          end else if (loss_any && (prefer_loss_reg || !req_pending_reg)) begin
             engine_ch_reg   <= loss_ch;
             prefer_loss_reg <= 1'b0;
           end else if (req_pending_reg) begin
@@ -620,6 +761,9 @@ module cpg_chan #(
               read_count_reg <= START_READS;
             end else if (req_kind == `CPG_CMD_STOP) begin
               read_count_reg <= STOP_READS;
+            end else if (req_kind == `CPG_CHAN_CMD_HANDOVER) begin
+              read_index_reg <= `CPG_CHAN_STAGE_HANDOVER;
+              read_count_reg <= HANDOVER_READS;
             end else begin
               read_count_reg <= 5'd0;
             end
@@ -648,7 +792,9 @@ module cpg_chan #(
         E_CMD_CHECK: begin
           block_used_reg <= cmd_block_reg;
           refuse_reg     <= `CPG_CHAN_REFUSE_NONE;
-          if (cmd_kind_reg == `CPG_CMD_START) begin
+          if (cmd_kind_reg != `CPG_CMD_NONE && engine_state == `CPG_CH_HANDOVER) begin
+            refuse_reg <= `CPG_CHAN_REFUSE_BUSY;
+          end else if (cmd_kind_reg == `CPG_CMD_START) begin
             if (cmd_mode_reg == `CPG_MODE_OFF) begin
               refuse_reg <= `CPG_CHAN_REFUSE_BAD_MODE;
             end else if (cmd_next_reg) begin
@@ -660,8 +806,12 @@ module cpg_chan #(
             if (cmd_next_reg || block_late) begin
               block_used_reg <= engine_block_next;
             end
-          end else if (cmd_kind_reg == `CPG_CHAN_CMD_HANDOVER) begin
-            refuse_reg <= `CPG_CHAN_REFUSE_UNSUPPORTED;
+          end else if (command_handover) begin
+            if (handover_busy) begin
+              refuse_reg <= `CPG_CHAN_REFUSE_BUSY;
+            end else if (engine_state != `CPG_CH_IDLE || engine_running) begin
+              refuse_reg <= `CPG_CHAN_REFUSE_ACTIVE;
+            end
           end else begin
             refuse_reg <= `CPG_CHAN_REFUSE_BAD_COMMAND;
           end
@@ -671,7 +821,16 @@ module cpg_chan #(
             rsp_valid_reg   <= 1'b1;
             rsp_rdata_reg   <= 32'd0;
             req_pending_reg <= 1'b0;
-            if (final_refuse == `CPG_CHAN_REFUSE_NONE) begin
+            if (final_refuse == `CPG_CHAN_REFUSE_NONE && command_handover) begin
+              result_reg[engine_index] <= {
+                `CPG_CHAN_REFUSE_NONE, `CPG_CHAN_OUTCOME_PENDING, cmd_kind_reg
+              };
+              ho_active_reg <= 1'b1;
+              ho_request_reg <= 1'b1;
+              ho_channel_reg <= engine_ch_reg;
+              ho_result_reg <= handover_word_reg[`CPG_CHAN_HO_RESULT];
+              ho_peak_reg <= handover_word_reg[`CPG_CHAN_HO_PEAK];
+            end else if (final_refuse == `CPG_CHAN_REFUSE_NONE) begin
               result_reg[engine_index] <= {
                 `CPG_CHAN_REFUSE_NONE, `CPG_CHAN_OUTCOME_ACCEPTED, cmd_kind_reg
               };
@@ -684,6 +843,25 @@ module cpg_chan #(
             end
           end
         end
+        E_HANDOVER: begin
+          if (handover_done) begin
+            ho_active_reg <= 1'b0;
+            ho_done_reg   <= 1'b0;
+            if (handover_kept) begin
+              result_reg[engine_index] <= {
+                handover_code, `CPG_CHAN_OUTCOME_ACCEPTED, `CPG_CHAN_CMD_HANDOVER
+              };
+              last_block_valid_reg[engine_index] <= 1'b1;
+              accepted_reg <= accepted_reg + 1'b1;
+            end else begin
+              result_reg[engine_index] <= {
+                handover_code, `CPG_CHAN_OUTCOME_REFUSED, `CPG_CHAN_CMD_HANDOVER
+              };
+              refused_reg <= refused_reg + 1'b1;
+              cmd_event_reg <= 1'b1;
+            end
+          end
+        end
         default: ;
       endcase
 
@@ -693,6 +871,8 @@ module cpg_chan #(
           cmd_block_reg <= stage_rdata;
         end else if (capture_index_reg == `CPG_CHAN_STAGE_MODE) begin
           cmd_mode_reg <= stage_rdata[`CPG_MODE_W-1:0];
+        end else if (capture_index_reg == `CPG_CHAN_STAGE_HANDOVER) begin
+          handover_word_reg <= stage_rdata[`CPG_CHAN_HO_W-1:0];
         end else begin
           stage_words_reg <= {stage_rdata, stage_words_reg[STATE_WORDS*32-1:32]};
         end
@@ -715,35 +895,25 @@ module cpg_chan #(
     end
   end
 
-  assign reg_rsp_valid   = rsp_valid_reg;
-  assign reg_rsp_rdata   = rsp_rdata_reg;
-  assign reg_rsp_error   = rsp_error_reg;
-  assign irq_event       = irq_event_reg;
-  assign chan_enable     = {{(`CPG_MAX_CH - NUM_CH) {1'b0}}, ch_enable};
+  assign reg_rsp_valid = rsp_valid_reg;
+  assign reg_rsp_rdata = rsp_rdata_reg;
+  assign reg_rsp_error = rsp_error_reg;
+  assign irq_event     = irq_event_reg;
+  assign chan_enable   = {{(`CPG_MAX_CH - NUM_CH) {1'b0}}, ch_enable};
 
-  // handover, target configuration and DMA reads are not used yet
-  assign ho_req_valid    = 1'b0;
-  assign ho_req_result   = 16'd0;
-  assign ho_req_peak     = 3'd0;
-  assign tcfg_req_valid  = 1'b0;
-  assign tcfg_req_target = {`CPG_TARGET_W{1'b0}};
-  assign rd_req_valid    = 1'b0;
-  assign rd_req_ring     = {`CPG_RING_W{1'b0}};
-  assign rd_req_count    = {`CPG_RD_COUNT_W{1'b0}};
+  // The engine reads segments through its own lookup port, so the DMA read
+  // client stays idle.
+  assign rd_req_valid  = 1'b0;
+  assign rd_req_ring   = {`CPG_RING_W{1'b0}};
+  assign rd_req_count  = {`CPG_RD_COUNT_W{1'b0}};
 
   // verilator lint_off UNUSEDSIGNAL
-  // The handover engine will use these inputs. The stream index bits outside
-  // the block number, the running flags of absent channels and the byte
-  // offset of a word-aligned address are not needed.
+  // The DMA read client is idle. The stream index bits outside the block
+  // number, the running flags of absent channels, the byte offset of a
+  // word-aligned address and the engine's cycle count are not needed.
   wire unused_inputs = &{
     1'b0,
-    ho_req_ready,
-    ho_rsp_valid,
-    ho_rsp_ok,
-    ho_rsp_seed,
-    tcfg_req_ready,
-    tcfg_rsp_valid,
-    tcfg_rsp_data,
+    ff_done_cycles,
     rd_req_ready,
     rd_data_valid,
     rd_data,

@@ -15,6 +15,7 @@
 `define CPG_CHREG_PN_SEED 5'd23
 `define CPG_CHREG_RESULT 5'd24
 `define CPG_CHREG_LAST_BLOCK 5'd25
+`define CPG_CHREG_HANDOVER 5'd26
 
 // global register words (offset from 0x0C00, / 4)
 `define CPG_CHG_STATE0 8'h00
@@ -40,11 +41,17 @@
 `define CPG_CHAN_STAGE_STATE 5'd2
 `define CPG_CHAN_STAGE_LAST 5'd21
 `define CPG_CHAN_STAGE_LAST_BLOCK 5'd22
+`define CPG_CHAN_STAGE_HANDOVER 5'd23
 
 // CMD register fields
 `define CPG_CHAN_CMD_KIND 1:0
 `define CPG_CHAN_CMD_NEXT 4
 `define CPG_CHAN_CMD_HANDOVER 2'd3
+
+// HANDOVER register fields
+`define CPG_CHAN_HO_W 19
+`define CPG_CHAN_HO_RESULT 15:0
+`define CPG_CHAN_HO_PEAK 18:16
 
 // loop command kind for a mode change (START and STOP use CPG_CMD_*)
 `define CPG_LOOP_CMD_MODE `CPG_CMD_MODE
@@ -53,15 +60,17 @@
 `define CPG_CHAN_OUTCOME_NONE 2'd0
 `define CPG_CHAN_OUTCOME_ACCEPTED 2'd1
 `define CPG_CHAN_OUTCOME_REFUSED 2'd2
+`define CPG_CHAN_OUTCOME_PENDING 2'd3
 
-// refusal codes
+// refusal codes, 6 to 10 come from the handover engine
 `define CPG_CHAN_REFUSE_W 4
 `define CPG_CHAN_REFUSE_NONE 4'd0
 `define CPG_CHAN_REFUSE_LATE 4'd1
-`define CPG_CHAN_REFUSE_UNSUPPORTED 4'd2
+`define CPG_CHAN_REFUSE_BUSY 4'd2
 `define CPG_CHAN_REFUSE_BAD_MODE 4'd3
 `define CPG_CHAN_REFUSE_BAD_COMMAND 4'd4
 `define CPG_CHAN_REFUSE_TIME_BREAK 4'd5
+`define CPG_CHAN_REFUSE_ACTIVE 4'd11
 
 // reasons of a state change
 `define CPG_CHAN_REASON_W 3
@@ -73,9 +82,12 @@
 `define CPG_CHAN_REASON_TIME_BREAK 3'd5
 
 // commits from the command engine to the channel state
-`define CPG_CHAN_COMMIT_START 2'd1
-`define CPG_CHAN_COMMIT_STOP 2'd2
-`define CPG_CHAN_COMMIT_LOSS 2'd3
+`define CPG_CHAN_COMMIT_W 3
+`define CPG_CHAN_COMMIT_START 3'd1
+`define CPG_CHAN_COMMIT_STOP 3'd2
+`define CPG_CHAN_COMMIT_LOSS 3'd3
+`define CPG_CHAN_COMMIT_HANDOVER 3'd4
+`define CPG_CHAN_COMMIT_DROP 3'd5
 
 // lock thresholds after reset
 `define CPG_CHAN_FLL_COUNT_RESET 8'd4

@@ -4,7 +4,8 @@
 // here. Two writers meet on them: the loop's status words, judged one per cycle
 // a cycle after they arrive, and the command engine's commits. The engine only
 // commits in a cycle without a status word, so each cycle has at most one
-// writer and at most one loop command. A time break overrides both.
+// writer and at most one loop command. A time break overrides both. A channel
+// in HANDOVER ignores status words and leaves it only by a commit or a break.
 `include "cpg_defs.vh"
 `include "cpg_chan_defs.vh"
 
@@ -26,11 +27,11 @@ module cpg_chan_state #(
     input [`CPG_LSTAT_W-1:0] lstat_data,
 
     // commits from the command engine
-    output                   commit_ready,
-    input                    commit_valid,
-    input  [  `CPG_CH_W-1:0] commit_channel,
-    input  [            1:0] commit_kind,
-    input  [`CPG_MODE_W-1:0] commit_mode,
+    output                          commit_ready,
+    input                           commit_valid,
+    input  [         `CPG_CH_W-1:0] commit_channel,
+    input  [`CPG_CHAN_COMMIT_W-1:0] commit_kind,
+    input  [       `CPG_MODE_W-1:0] commit_mode,
 
     // per-channel view
     output [   NUM_CH*`CPG_CH_STATE_W-1:0] state,
@@ -225,6 +226,19 @@ module cpg_chan_state #(
           seq_reg[commit_index]          <= seq_reg[commit_index] + 1'b1;
           loss_pending_reg[commit_index] <= 1'b0;
         end
+        `CPG_CHAN_COMMIT_HANDOVER: begin
+          state_reg[commit_index]        <= `CPG_CH_HANDOVER;
+          reason_reg[commit_index]       <= `CPG_CHAN_REASON_COMMAND;
+          count_reg[commit_index]        <= 8'd0;
+          enable_reg[commit_index]       <= 1'b1;
+          loss_pending_reg[commit_index] <= 1'b0;
+        end
+        `CPG_CHAN_COMMIT_DROP: begin
+          state_reg[commit_index]  <= `CPG_CH_IDLE;
+          reason_reg[commit_index] <= `CPG_CHAN_REASON_COMMAND;
+          count_reg[commit_index]  <= 8'd0;
+          enable_reg[commit_index] <= 1'b0;
+        end
         default: ;
       endcase
     end
@@ -283,6 +297,10 @@ module cpg_chan_state #(
           loop_cmd_kind_reg    <= `CPG_CMD_STOP;
           loop_cmd_mode_reg    <= `CPG_MODE_OFF;
           state_event_reg      <= (commit_old_state != `CPG_CH_IDLE);
+        end else if (commit_kind == `CPG_CHAN_COMMIT_HANDOVER) begin
+          state_event_reg <= (commit_old_state != `CPG_CH_HANDOVER);
+        end else if (commit_kind == `CPG_CHAN_COMMIT_DROP) begin
+          state_event_reg <= (commit_old_state != `CPG_CH_IDLE);
         end
       end
     end

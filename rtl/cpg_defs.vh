@@ -371,8 +371,9 @@
 `define CPG_SEED_W 1024
 
 // lookup clients
-`define CPG_NUM_SEG_CLIENTS 6
+`define CPG_NUM_SEG_CLIENTS 7
 `define CPG_SEG_CLIENT_SLOT0 4
+`define CPG_SEG_CLIENT_CHAN 6
 `define CPG_NUM_TCFG_CLIENTS 7
 `define CPG_TCFG_CLIENT_SLOT0 4
 `define CPG_TCFG_CLIENT_CHAN 6

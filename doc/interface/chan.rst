@@ -8,7 +8,8 @@ block, writes one mailbox entry that the correlator lane reads when it loads
 the channel, tells the loop to start, and from then on moves the channel
 between pull-in, PLL lock and tracking on the lock indications the loop
 reports. A STOP command, a loss of lock reported by the loop or a time break
-ends the run.
+ends the run. A HANDOVER command starts a channel from a search peak instead of
+a staged state, through the handover engine (see Handover).
 
 Channels ``0`` to ``23`` are L1 and count blocks of the L1 tracking stream.
 Channels ``24`` to ``35`` (L1/L5 build only) are L5 and count blocks of the L5
@@ -38,7 +39,8 @@ only after the command has been carried out, so a read of ``RESULT`` or
      - always accepted
    * - 3
      - HANDOVER
-     - refused with code UNSUPPORTED (the handover engine is not built yet)
+     - passed to the handover engine if the channel is idle and the engine
+       free, otherwise refused (see Handover command)
    * - 0
      - none
      - refused with code BAD_COMMAND
@@ -72,6 +74,9 @@ A START on a channel that is already running is a restart. The new entry
 replaces the old state at its block, and the loop tells the runs apart by the
 run number.
 
+While a channel is in HANDOVER, every command to it is refused with BUSY. A
+time break is the only way to end a handover early.
+
 A refused command changes nothing but ``RESULT`` and the ``REFUSED`` counter,
 and raises the CHAN_CMD interrupt.
 
@@ -85,8 +90,9 @@ and raises the CHAN_CMD interrupt.
      - START_LATE
      - START block less than two blocks ahead
    * - 2
-     - UNSUPPORTED
-     - HANDOVER command
+     - BUSY
+     - a HANDOVER while the handover engine serves another, or any command to
+       a channel in HANDOVER
    * - 3
      - BAD_MODE
      - START with ``MODE`` = 0
@@ -96,6 +102,12 @@ and raises the CHAN_CMD interrupt.
    * - 5
      - TIME_BREAK
      - a time break arrived while the command was being carried out
+   * - 6 to 10
+     - engine codes
+     - a handover refused by the engine (see Handover command)
+   * - 11
+     - ACTIVE
+     - a HANDOVER to a channel not in IDLE, or still running in its lane
 
 Example START
 ~~~~~~~~~~~~~
@@ -124,6 +136,117 @@ To start L1 channel 3 from a truth state at block 5000 while ``BLOCK_L1`` reads
 It then reads ``RESULT`` (``0x41E0``). The value ``0x5`` means START accepted.
 ``0x19`` means START refused with START_LATE, and software retries with a
 later block or with ``CMD = 0x11`` (START at the next possible block).
+
+Handover command
+~~~~~~~~~~~~~~~~
+
+A HANDOVER starts a channel from a peak of a search result. Software writes the
+result number and peak index into the channel's ``HANDOVER`` register and then
+``CMD = 3``. The channel's target configuration must describe the same signal
+as the search slot's, and the channel's prediction ring must be loaded from the
+search's start block on (the engine applies every segment after it). The
+staging words, ``BLOCK``, ``MODE`` and NEXT are not used.
+
+The command is checked in this order: a channel in HANDOVER is refused with
+BUSY, a handover engine that is serving another handover (or still settling
+after a time break) with BUSY, and a channel that is not in IDLE, or whose
+``chan_running`` bit is still set, with ACTIVE. Software sends a STOP and waits
+for ``chan_running`` to fall before it hands a peak to a channel that ran. The
+engine serves one handover at a time, and a second one is refused rather than
+queued.
+
+An accepted HANDOVER does the following in one cycle, and the register write is
+answered in it:
+
+* puts the channel in HANDOVER (code 1) with reason COMMAND and raises
+  CHAN_STATE;
+* raises ``chan_enable``, so cpg_pred fetches the channel's prediction ring for
+  the engine;
+* sets ``RESULT`` to outcome 3 (in progress);
+* sends the request to the engine.
+
+No mailbox entry is written and the loop is not told, so the lane does not run
+the channel and the loop ignores it. Status words of a channel in HANDOVER are
+ignored.
+
+When the engine answers with ``ok = 1``, the unit commits in one cycle, as for
+a START:
+
+* increments the run number and mailbox sequence number;
+* writes the mailbox entry (kind START, block ``ff_done_block``, state
+  ``ff_done_state`` unchanged);
+* sends ``loop_cmd`` START with the new run number and mode FLL;
+* puts the channel in PULL_IN with reason COMMAND and raises CHAN_STATE;
+* sets ``RESULT`` to outcome accepted, with the engine's code (0, SEG_LATE or
+  SEG_WAIT) in the code field, ``LAST_BLOCK`` to the armed block, and counts
+  the command in ``ACCEPTED``.
+
+The channel goes to PULL_IN at once, like a START with ``MODE`` = 1, and not
+through ARMED. The engine's state is at least two blocks ahead of the band, so
+the lane picks up the entry before it loads that block. ``chan_enable`` stays
+high from the command on, so the segments the engine left in the queue are
+there for the lane.
+
+When the engine answers with ``ok = 0``, the channel returns to IDLE with
+reason COMMAND, ``chan_enable`` falls, ``RESULT`` shows outcome refused with
+the engine's code, the command is counted in ``REFUSED`` and CHAN_CMD is
+raised. The run and sequence numbers and the mailbox are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Outcome
+     - Cause
+   * - 0
+     - NONE
+     - accepted
+     - normal handover
+   * - 5
+     - TIME_BREAK
+     - refused
+     - a time break during the handover
+   * - 6
+     - NOT_HELD
+     - refused
+     - the result is no longer in the result table, or the number is wrong
+   * - 7
+     - BAD_BAND
+     - refused
+     - the result's band or the channel target's band is not the channel's
+   * - 9
+     - SEG_LATE
+     - accepted
+     - the engine applied a segment after its switch
+   * - 10
+     - SEG_WAIT
+     - accepted
+     - the engine stopped waiting for an absent segment
+
+A time break during a handover puts the channel in IDLE with reason TIME_BREAK
+like every other channel. The engine abandons the handover, and when it has
+settled ``RESULT`` shows outcome refused with code TIME_BREAK and the command is
+counted in ``REFUSED``. A time break before the engine's answer is committed
+has the same effect, so a handover never commits after a break.
+
+Example handover
+~~~~~~~~~~~~~~~~
+
+Acquisition reported result number ``0x2A61`` with its best peak in index 0,
+and software hands that peak to L1 channel 5, which is idle:
+
+.. code-block:: text
+
+   0x42E8 HANDOVER = 0x0000_2A61   (peak 0, result 0x2A61)
+   0x4280 CMD      = 3             (HANDOVER)
+
+``RESULT`` (``0x42E0``) then reads ``0xF`` and ``STATUS`` shows state 1 while
+the engine runs, about 0.3 ms for a peak found 4 s earlier. Software polls
+``STATUS`` or waits for CHAN_STATE. ``RESULT = 0x7`` with state 2 means the
+channel was armed at ``LAST_BLOCK`` and is pulling in. ``RESULT = 0x6B`` with
+state 0 means the result had already left the result table, and software
+searches again.
 
 Mailbox
 ~~~~~~~
@@ -236,11 +359,15 @@ Channel states
    * - 0
      - IDLE
      - off
-     - reset, STOP, time break
+     - reset, STOP, time break, a handover refused by the engine
+   * - 1
+     - HANDOVER
+     - off
+     - accepted HANDOVER, until the engine answers
    * - 2
      - PULL_IN
      - FLL (1)
-     - START with ``MODE`` = 1
+     - START with ``MODE`` = 1, handover answered with ``ok`` = 1
    * - 3
      - PLL_LOCK
      - FLL_PLL (2)
@@ -255,8 +382,7 @@ Channel states
      - off
      - the loop's LOST indication in PULL_IN, PLL_LOCK or TRACKING
 
-Codes 1 (HANDOVER) and 6 (ARMED) are reserved for the handover engine and are
-never entered yet.
+Code 6 (ARMED) is reserved and never entered.
 
 The loop sends one ``lstat`` word per channel and integration. Each word of a
 channel in PULL_IN, PLL_LOCK or TRACKING is judged as follows, in this order:
@@ -320,6 +446,10 @@ Where requests meet
      - the command is refused with TIME_BREAK
    * - a time break and an ``lstat`` word
      - the word is ignored
+   * - a time break and the handover engine's answer
+     - the handover is refused with TIME_BREAK, nothing is committed
+   * - the handover engine's answer and a register command
+     - the answer is committed first, then the command is served
    * - a mailbox write and lane lookups in one cycle
      - the write goes first, the lookups are served in the following cycles in
        round-robin order of the lanes
@@ -333,8 +463,8 @@ Per-channel registers sit at ``0x4000 + 128 * ch`` for the build's channels.
 Every other offset in the 128 bytes, and every channel beyond the build's,
 answers SLVERR. A write to a read-only register answers SLVERR and changes
 nothing. The staging registers and ``BLOCK`` and ``MODE`` are not reset, so
-software writes all of them before a START. Unused high bits of the narrow
-staging registers read as 0.
+software writes all of them before a START, and ``HANDOVER`` before a
+HANDOVER. Unused high bits of the narrow staging registers read as 0.
 
 .. list-table::
    :header-rows: 1
@@ -369,11 +499,15 @@ staging registers read as 0.
      - ``RESULT``
      - R
      - bits 1:0 last command, bits 3:2 outcome (0 none, 1 accepted,
-       2 refused), bits 7:4 refusal code
+       2 refused, 3 handover in progress), bits 7:4 code
    * - ``0x64``
      - ``LAST_BLOCK``
      - R
      - block used by the last accepted command, 0 before the first
+   * - ``0x68``
+     - ``HANDOVER``
+     - RW
+     - bits 15:0 result number, bits 18:16 peak index of the next HANDOVER
 
 State change reasons in ``STATUS``: 0 none (after reset), 1 COMMAND, 2 LOCK,
 3 UNLOCK, 4 LOST, 5 TIME_BREAK.
@@ -416,7 +550,7 @@ answers SLVERR. Bits for channels the build does not have read as 0.
    * - ``0x50``
      - ``ACCEPTED``
      - R
-     - commands accepted
+     - commands accepted (a HANDOVER when the engine's answer is committed)
    * - ``0x54``
      - ``REFUSED``
      - R
@@ -463,11 +597,13 @@ Ports
    * - ``chan_running``
      - in
      - the lanes' own view, reported in ``STATUS`` and ``RUNNING_*`` only
-   * - ``ho_*``, ``tcfg_*``, ``rd_*``
+   * - ``ho_*``, ``tcfg_*``
+     - out/in
+     - the handover engine's seed lookup in the result table and its target
+       configuration lookup (client 6)
+   * - ``seg_*``
+     - out/in
+     - the handover engine's segment lookups and pops (cpg_pred client 6)
+   * - ``rd_*``
      - out
-     - requests held low until the handover engine is built
-
-The handover engine will enter through the HANDOVER command. It will take the
-result and peak from staging registers, look up the seed on ``ho_*`` and the
-target's configuration on ``tcfg_*``, fetch the channel's segments on the DMA
-read port, and finish with the same commit as a START, in state ARMED.
+     - DMA read client, requests held low

@@ -88,11 +88,11 @@ at every retry tick, and counted again, until software restarts the ring.
 Lookups and pops
 ----------------
 
-Six clients use the ``seg`` port: the lanes (clients 0 to 3) and the search
-slots (4 and 5). A lookup names a target and is answered with
+Seven clients use the ``seg`` port: the lanes (clients 0 to 3), the search
+slots (4 and 5) and the handover engine of channel control (6). A lookup names a target and is answered with
 ``seg_rsp_present`` and, when it is 1, the head segment in ``seg_rsp_data``.
 A target beyond the build reads as not present. The clients share one RAM read,
-granted round-robin, so a lookup is accepted within 6 cycles and answered
+granted round-robin, so a lookup is accepted within 7 cycles and answered
 exactly 2 cycles after the cycle in which it was accepted. The answer shows the
 queue after every pop, commit and flush of the acceptance cycle and the cycles
 before it.

@@ -22,9 +22,21 @@ module cpg_chan_chk #(
     input [`CPG_MODE_W-1:0] loop_cmd_mode,
     input [`CPG_CH_W-1:0] loop_cmd_channel,
 
-    input ho_req_valid,
-    input tcfg_req_valid,
     input rd_req_valid,
+
+    // handover engine
+    input ff_req_valid,
+    input ff_req_ready,
+    input [`CPG_CH_W-1:0] ff_req_channel,
+    input ff_done_valid,
+    input [`CPG_CH_W-1:0] ff_done_channel,
+    input ff_done_ok,
+    input [3:0] ff_done_reason,
+    input [`CPG_BLOCK_W-1:0] ff_done_block,
+    input [`CPG_NCO_STATE_W-1:0] ff_done_state,
+    input ho_active,
+    input ho_done,
+    input [`CPG_CH_W-1:0] ho_channel,
 
     // internal state
     input [(L5_EN ? 36 : 24)*`CPG_CH_STATE_W-1:0] ch_state,
@@ -32,7 +44,7 @@ module cpg_chan_chk #(
     input [(L5_EN ? 36 : 24)-1:0] ch_loss_pending,
     input commit_valid,
     input commit_ready,
-    input commit_fire,
+    input entry_write,
     input time_break
 );
 
@@ -100,7 +112,7 @@ module cpg_chan_chk #(
   else $error("mailbox ready without a request");
 
   no_grant_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_fire |-> mbox_req_ready == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write |-> mbox_req_ready == 0)
   else $error("mailbox lookup granted in a write cycle");
 
   // loop commands
@@ -135,8 +147,13 @@ module cpg_chan_chk #(
       enable_means_active :
       assert property (@(posedge clk) disable iff (!rst_n)
           ch_enable[ch] |-> (state == `CPG_CH_PULL_IN || state == `CPG_CH_PLL_LOCK ||
-          state == `CPG_CH_TRACKING))
+          state == `CPG_CH_TRACKING || state == `CPG_CH_HANDOVER))
       else $error("channel %0d enabled in state %0d", ch, state);
+
+      handover_owned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          state == `CPG_CH_HANDOVER |-> ho_active && ho_channel == ch)
+      else $error("channel %0d in HANDOVER without the engine", ch);
 
       loss_means_lost :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,7 +162,7 @@ module cpg_chan_chk #(
 
       state_known :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state != `CPG_CH_HANDOVER && state != `CPG_CH_ARMED && state <= `CPG_CH_ARMED)
+          state != `CPG_CH_ARMED && state <= `CPG_CH_ARMED)
       else $error("channel %0d in reserved state %0d", ch, state);
     end
   endgenerate
@@ -154,11 +171,40 @@ module cpg_chan_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (chan_enable >> NUM_CH) == 0)
   else $error("chan_enable set for a channel outside the build");
 
-  // requests of the later handover work stay low
-  handover_ports_idle :
+  dma_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_req_valid)
+  else $error("DMA read request raised");
+
+  // handover requests and answers
+  ff_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ho_req_valid && !tcfg_req_valid && !rd_req_valid)
-  else $error("handover, configuration or DMA request raised");
+      ff_req_valid && !ff_req_ready |=> ff_req_valid && $stable(ff_req_channel))
+  else $error("handover request dropped or changed before it was taken");
+
+  ff_req_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ff_req_valid |-> ho_active && !ho_done && ff_req_channel == ho_channel)
+  else $error("handover request outside an active handover");
+
+  ff_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ff_done_valid |-> ho_active && !ho_done && ff_done_channel == ho_channel)
+  else $error("handover answer without a request");
+
+  // The answer is read in place, so it must hold until it has been committed.
+  ff_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ho_done && $past(
+      ho_done
+  ) |-> $stable(
+      {ff_done_ok, ff_done_reason, ff_done_block, ff_done_state, ff_done_channel}
+  ))
+  else $error("handover answer changed before its commit");
+
+  ff_refusal_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ff_done_valid && !ff_done_ok |-> ff_done_state == 0)
+  else $error("refused handover carries a state");
 
 endmodule
 
@@ -179,14 +225,24 @@ bind cpg_chan cpg_chan_chk #(
     .loop_cmd_kind   (loop_cmd_kind),
     .loop_cmd_mode   (loop_cmd_mode),
     .loop_cmd_channel(loop_cmd_channel),
-    .ho_req_valid    (ho_req_valid),
-    .tcfg_req_valid  (tcfg_req_valid),
     .rd_req_valid    (rd_req_valid),
+    .ff_req_valid    (ho_request_reg),
+    .ff_req_ready    (ff_req_ready),
+    .ff_req_channel  (ho_channel_reg),
+    .ff_done_valid   (ff_done_valid),
+    .ff_done_channel (ff_done_channel),
+    .ff_done_ok      (ff_done_ok),
+    .ff_done_reason  (ff_done_reason),
+    .ff_done_block   (ff_done_block),
+    .ff_done_state   (ff_done_state),
+    .ho_active       (ho_active_reg),
+    .ho_done         (ho_done_reg),
+    .ho_channel      (ho_channel_reg),
     .ch_state        (ch_state),
     .ch_enable       (ch_enable),
     .ch_loss_pending (ch_loss_pending),
     .commit_valid    (commit_valid),
     .commit_ready    (commit_ready),
-    .commit_fire     (commit_fire),
+    .entry_write     (entry_write),
     .time_break      (break_reg)
 );

@@ -1,4 +1,6 @@
 // Assertions for cpg_pred
+`include "cpg_defs.vh"
+
 module cpg_pred_chk #(
     parameter L5_EN = 0
 ) (
@@ -21,10 +23,10 @@ module cpg_pred_chk #(
     input [4:0] rd_done_count,
     input       rd_done_error,
 
-    input [ 5:0] seg_req_valid,
-    input [ 5:0] seg_req_ready,
-    input [35:0] seg_req_target,
-    input [ 5:0] seg_rsp_valid,
+    input [ `CPG_NUM_SEG_CLIENTS-1:0] seg_req_valid,
+    input [ `CPG_NUM_SEG_CLIENTS-1:0] seg_req_ready,
+    input [`CPG_NUM_SEG_CLIENTS*6-1:0] seg_req_target,
+    input [ `CPG_NUM_SEG_CLIENTS-1:0] seg_rsp_valid,
 
     input [37*3+2:0] queue_count
 );
@@ -111,7 +113,7 @@ module cpg_pred_chk #(
   // lookups: held requests, bounded wait, answered two cycles after acceptance
   genvar c;
   generate
-    for (c = 0; c < 6; c = c + 1) begin : g_client
+    for (c = 0; c < `CPG_NUM_SEG_CLIENTS; c = c + 1) begin : g_client
       wire        valid = seg_req_valid[c];
       wire        ready = seg_req_ready[c];
       wire  [5:0] target = seg_req_target[c*6+:6];
@@ -141,7 +143,7 @@ module cpg_pred_chk #(
       else $error("segment client %0d ready without a lookup", c);
 
       lookup_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < 6)
+      assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < `CPG_NUM_SEG_CLIENTS)
       else $error("segment client %0d waited %0d cycles", c, wait_cycles);
 
       lookup_answered :

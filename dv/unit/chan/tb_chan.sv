@@ -22,6 +22,7 @@ module tb_chan #(
   localparam [7:0] STATUS = 8'h0c;
   localparam [7:0] RESULT = 8'h60;
   localparam [7:0] LAST_BLOCK = 8'h64;
+  localparam [7:0] HANDOVER_WORD = 8'h68;
 
   // command codes and results
   localparam [31:0] START = 32'h1;
@@ -29,10 +30,14 @@ module tb_chan #(
   localparam [31:0] HANDOVER = 32'h3;
   localparam [31:0] NEXT = 32'h10;
   localparam [3:0] LATE = 4'd1;
-  localparam [3:0] UNSUPPORTED = 4'd2;
+  localparam [3:0] BUSY = 4'd2;
   localparam [3:0] BAD_MODE = 4'd3;
   localparam [3:0] BAD_COMMAND = 4'd4;
   localparam [3:0] BROKEN = 4'd5;
+  localparam [3:0] NOT_HELD = 4'd6;
+  localparam [3:0] ACTIVE = 4'd11;
+  localparam [1:0] PENDING = 2'd3;
+  localparam [2:0] PEAK = 3'd2;
   localparam [2:0] BY_COMMAND = 3'd1;
   localparam [2:0] BY_LOCK = 3'd2;
   localparam [2:0] BY_UNLOCK = 3'd3;
@@ -77,10 +82,25 @@ module tb_chan #(
   reg [`CPG_CH_W-1:0] lstat_channel;
   reg [`CPG_LSTAT_W-1:0] lstat_data;
   wire ho_req_valid;
+  reg ho_req_ready;
   wire [15:0] ho_req_result;
   wire [2:0] ho_req_peak;
+  reg ho_rsp_valid;
+  reg ho_rsp_ok;
+  reg [`CPG_SEED_W-1:0] ho_rsp_seed;
   wire tcfg_req_valid;
+  reg tcfg_req_ready;
   wire [`CPG_TARGET_W-1:0] tcfg_req_target;
+  reg tcfg_rsp_valid;
+  reg [`CPG_TCFG_W-1:0] tcfg_rsp_data;
+  wire seg_req_valid;
+  reg seg_req_ready;
+  wire [`CPG_TARGET_W-1:0] seg_req_target;
+  reg seg_rsp_valid;
+  reg seg_rsp_present;
+  reg [`CPG_SEG_W-1:0] seg_rsp_data;
+  wire seg_pop_valid;
+  wire [`CPG_TARGET_W-1:0] seg_pop_target;
   wire rd_req_valid;
   wire [`CPG_RING_W-1:0] rd_req_ring;
   wire [`CPG_RD_COUNT_W-1:0] rd_req_count;
@@ -119,17 +139,25 @@ module tb_chan #(
       .lstat_channel   (lstat_channel),
       .lstat_data      (lstat_data),
       .ho_req_valid    (ho_req_valid),
-      .ho_req_ready    (1'b0),
+      .ho_req_ready    (ho_req_ready),
       .ho_req_result   (ho_req_result),
       .ho_req_peak     (ho_req_peak),
-      .ho_rsp_valid    (1'b0),
-      .ho_rsp_ok       (1'b0),
-      .ho_rsp_seed     ({`CPG_SEED_W{1'b0}}),
+      .ho_rsp_valid    (ho_rsp_valid),
+      .ho_rsp_ok       (ho_rsp_ok),
+      .ho_rsp_seed     (ho_rsp_seed),
       .tcfg_req_valid  (tcfg_req_valid),
-      .tcfg_req_ready  (1'b0),
+      .tcfg_req_ready  (tcfg_req_ready),
       .tcfg_req_target (tcfg_req_target),
-      .tcfg_rsp_valid  (1'b0),
-      .tcfg_rsp_data   ({`CPG_TCFG_W{1'b0}}),
+      .tcfg_rsp_valid  (tcfg_rsp_valid),
+      .tcfg_rsp_data   (tcfg_rsp_data),
+      .seg_req_valid   (seg_req_valid),
+      .seg_req_ready   (seg_req_ready),
+      .seg_req_target  (seg_req_target),
+      .seg_rsp_valid   (seg_rsp_valid),
+      .seg_rsp_present (seg_rsp_present),
+      .seg_rsp_data    (seg_rsp_data),
+      .seg_pop_valid   (seg_pop_valid),
+      .seg_pop_target  (seg_pop_target),
       .rd_req_valid    (rd_req_valid),
       .rd_req_ready    (1'b0),
       .rd_req_ring     (rd_req_ring),
@@ -264,6 +292,7 @@ module tb_chan #(
   integer accepted;
   integer refused;
   loop_cmd_t loop_want[$];
+  bit ho_busy;
 
   task automatic reset_reference();
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -389,9 +418,11 @@ module tb_chan #(
     logic [31:0] margin;
     logic [3:0] code;
     logic [1:0] kind;
-    bit state_before;
+    integer state_before;
     integer cmd_before;
+    bit handover;
     kind = cmd[1:0];
+    handover = 1'b0;
     write_reg(ch_addr(ch, BLOCK), block);
     write_reg(ch_addr(ch, MODE), {30'd0, mode});
     stage_word[ch][1] = block;
@@ -400,32 +431,45 @@ module tb_chan #(
     used = cmd[4] ? band_block(ch) + 2 : block;
     margin = block - band_block(ch) - 2;
     code = 4'd0;
-    if (kind == 2'd1) begin
+    if (kind != 2'd0 && want_state[ch] == `CPG_CH_HANDOVER) begin
+      code = BUSY;
+    end else if (kind == 2'd1) begin
       if (mode == 2'd0) code = BAD_MODE;
       else if (!cmd[4] && margin[31]) code = LATE;
     end else if (kind == 2'd2) begin
       if (!cmd[4] && margin[31]) used = band_block(ch) + 2;
     end else if (kind == 2'd3) begin
-      code = UNSUPPORTED;
+      // an idle channel goes to the engine, which finds no result held here
+      if (ho_busy) code = BUSY;
+      else if (want_state[ch] != `CPG_CH_IDLE || chan_running[ch]) code = ACTIVE;
+      else handover = 1'b1;
     end else begin
       code = BAD_COMMAND;
     end
 
     old_entry[ch] = want_entry[ch];
-    changing[ch]  = (code == 0);
-    if (code == 0) begin
+    changing[ch]  = (code == 0) && !handover;
+    if (handover) begin
+      state_before = 2;
+      code = NOT_HELD;
+      want_state[ch] = `CPG_CH_IDLE;
+      want_reason[ch] = BY_COMMAND;
+      want_enable[ch] = 1'b0;
+      want_count[ch] = 8'd0;
+      refused = refused + 1;
+    end else if (code == 0) begin
       want_seq[ch] = want_seq[ch] + 1;
       if (kind == 2'd1) begin
         want_run[ch]   = want_run[ch] + 1;
         want_entry[ch] = compose_entry(staged_state(ch), used, kind, want_run[ch], want_seq[ch]);
         loop_want.push_back({6'(ch), want_run[ch], 2'd1, mode});
-        state_before = (want_state[ch] != mode_state(mode));
+        state_before = 32'(want_state[ch] != mode_state(mode));
         want_state[ch] = mode_state(mode);
         want_enable[ch] = 1'b1;
       end else begin
         want_entry[ch] = compose_entry('0, used, kind, want_run[ch], want_seq[ch]);
         loop_want.push_back({6'(ch), want_run[ch], 2'd2, 2'd0});
-        state_before = (want_state[ch] != `CPG_CH_IDLE);
+        state_before = 32'(want_state[ch] != `CPG_CH_IDLE);
         want_state[ch] = `CPG_CH_IDLE;
         want_enable[ch] = 1'b0;
       end
@@ -433,7 +477,7 @@ module tb_chan #(
       want_count[ch] = 8'd0;
       accepted = accepted + 1;
     end else begin
-      state_before = 1'b0;
+      state_before = 0;
       refused = refused + 1;
     end
 
@@ -443,6 +487,7 @@ module tb_chan #(
       irq_before = state_irqs;
       write_reg(ch_addr(ch, CMD), cmd);
       changing[ch] = 1'b0;
+      if (handover) wait_handover();
       repeat (3) @(posedge clk);
       `CHECK_EQ($sformatf("channel %0d state interrupts", ch), state_irqs - irq_before,
                 state_before);
@@ -615,6 +660,280 @@ module tb_chan #(
   endtask
 
   // ---------------------------------------------------------------------
+  // Handover case from the engine's model script
+  // ---------------------------------------------------------------------
+  localparam integer MAX_SEGMENTS = 8192;
+  localparam integer MAX_EXPECTED = 64;
+
+  bit case_loaded;
+  integer case_channel;
+  bit case_band;
+  logic [15:0] case_result;
+  logic [3:0] case_reason;
+  logic [63:0] case_index;
+  logic [`CPG_SEED_W-1:0] case_seed;
+  logic [`CPG_TCFG_W-1:0] case_tcfg;
+  integer case_segments;
+  logic [`CPG_SEG_W-1:0] ring[MAX_SEGMENTS];
+  logic [31:0] case_first;
+  integer case_expected;
+  logic [`CPG_NCO_STATE_W-1:0] expected[MAX_EXPECTED];
+
+  task automatic load_case(input string name);
+    string root;
+    string path;
+    integer file;
+    integer count;
+    logic [31:0] channel_word;
+    logic [31:0] band_word;
+    logic [31:0] result_word;
+    logic [31:0] reason_word;
+    if (!$value$plusargs("root=%s", root)) root = ".";
+    path = {name, ".case"};
+    if ($system({"python3 ", root, "/dv/unit/handover/handover_case.py ", name, " ", path}) != 0)
+      begin
+      $display("RESULT: FAIL");
+      $fatal(1, "case script failed for %s", name);
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "cannot open %s", path);
+    end
+    count = $fscanf(file, "%h %h %h %h %h\n", channel_word, band_word, result_word, case_index,
+                    reason_word);
+    case_channel = channel_word;
+    case_band = band_word[0];
+    case_result = result_word[15:0];
+    case_reason = reason_word[3:0];
+    count = $fscanf(file, "%h\n", case_seed);
+    count = $fscanf(file, "%h\n", case_tcfg);
+    count = $fscanf(file, "%h\n", case_segments);
+    if (case_segments > MAX_SEGMENTS) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "%0d segments, more than the testbench holds", case_segments);
+    end
+    for (int index = 0; index < case_segments; index++) begin
+      count = $fscanf(file, "%h\n", ring[index]);
+    end
+    count = $fscanf(file, "%h %h\n", case_first, case_expected);
+    for (int index = 0; index < case_expected; index++) begin
+      count = $fscanf(file, "%h\n", expected[index]);
+    end
+    if (count != 1 || case_expected == 0) begin
+      $display("RESULT: FAIL");
+      $fatal(1, "case file %s is short", path);
+    end
+    $fclose(file);
+    case_loaded = 1'b1;
+    $display("case %s: channel %0d, band %0d, %0d segments, first candidate block %0d", name,
+             case_channel, case_band, case_segments, case_first);
+  endtask
+
+  // result table stub: the case's result is held while table_holds is set
+  bit table_holds;
+  integer ho_wait;
+  logic [15:0] ho_asked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ho_req_ready <= 1'b0;
+      ho_rsp_valid <= 1'b0;
+      ho_rsp_ok    <= 1'b0;
+      ho_rsp_seed  <= '0;
+      ho_wait      <= 0;
+    end else begin
+      ho_req_ready <= ho_wait == 0 && ($urandom % 3 != 0);
+      ho_rsp_valid <= 1'b0;
+      if (ho_req_valid && ho_req_ready) begin
+        ho_wait  <= 10;
+        ho_asked <= ho_req_result;
+        if (case_loaded && ho_req_peak != PEAK) fail("handover asked for the wrong peak");
+      end else if (ho_wait > 1) begin
+        ho_wait <= ho_wait - 1;
+      end else if (ho_wait == 1) begin
+        ho_wait      <= 0;
+        ho_rsp_valid <= 1'b1;
+        ho_rsp_ok    <= case_loaded && table_holds && ho_asked === case_result;
+        ho_rsp_seed  <= (case_loaded && table_holds && ho_asked === case_result) ? case_seed : '0;
+      end
+    end
+  end
+
+  // target table stub
+  logic [1:0] tcfg_pipe;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tcfg_req_ready <= 1'b0;
+      tcfg_pipe      <= 2'd0;
+      tcfg_rsp_valid <= 1'b0;
+      tcfg_rsp_data  <= '0;
+    end else begin
+      tcfg_req_ready <= $urandom % 2 == 0;
+      tcfg_pipe      <= {tcfg_pipe[0], tcfg_req_valid && tcfg_req_ready};
+      tcfg_rsp_valid <= tcfg_pipe[1];
+      tcfg_rsp_data  <= case_tcfg;
+      if (case_loaded && tcfg_req_valid && tcfg_req_ready && 32'(tcfg_req_target) != case_channel)
+        fail("configuration lookup of the wrong target");
+    end
+  end
+
+  // prediction stub: the channel's queue of four, empty while chan_enable is low
+  integer queue[$];
+  integer ring_next;
+  integer fetch_timer;
+  integer fetch_count;
+  integer popped;
+  logic seg_pipe_valid;
+  logic seg_pipe_present;
+  logic [`CPG_SEG_W-1:0] seg_pipe_data;
+  wire pred_enable = case_loaded && chan_enable[case_channel];
+
+  always @(posedge clk) begin
+    if (!rst_n || !pred_enable || time_break) begin
+      queue = {};
+      ring_next = 0;
+      fetch_timer = 0;
+      seg_req_ready <= 1'b0;
+      seg_pipe_valid <= 1'b0;
+      seg_rsp_valid <= 1'b0;
+      seg_rsp_present <= 1'b0;
+      seg_rsp_data <= '0;
+    end else begin
+      if (seg_pop_valid) begin
+        if (32'(seg_pop_target) != case_channel) fail("pop of the wrong target");
+        if (queue.size() == 0) begin
+          fail("pop of an empty queue");
+        end else begin
+          void'(queue.pop_front());
+          popped = popped + 1;
+        end
+      end
+      if (fetch_timer > 1) begin
+        fetch_timer = fetch_timer - 1;
+      end else if (fetch_timer == 1) begin
+        fetch_timer = 0;
+        while (fetch_count > 0 && ring_next < case_segments) begin
+          queue.push_back(ring_next);
+          ring_next = ring_next + 1;
+          fetch_count = fetch_count - 1;
+        end
+      end else if (queue.size() < 4 && ring_next < case_segments) begin
+        fetch_count = 4 - queue.size();
+        fetch_timer = 24 + $urandom % 40;
+      end
+      seg_pipe_valid <= seg_req_valid && seg_req_ready;
+      if (seg_req_valid && seg_req_ready) begin
+        if (32'(seg_req_target) != case_channel) fail("segment lookup of the wrong target");
+        seg_pipe_present <= queue.size() != 0;
+        seg_pipe_data <= (queue.size() != 0) ? ring[queue[0]] : '0;
+      end
+      seg_rsp_valid <= seg_pipe_valid;
+      seg_rsp_present <= seg_pipe_present;
+      seg_rsp_data <= seg_pipe_data;
+      seg_req_ready <= $urandom % 4 != 0;
+    end
+  end
+
+  // the engine's own answers, seen on its ports inside the unit
+  integer answers;
+  logic answer_ok;
+  logic [3:0] answer_reason;
+  logic [31:0] answer_block;
+  logic [`CPG_NCO_STATE_W-1:0] answer_state;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.ff_done_valid) begin
+      answers <= answers + 1;
+      answer_ok <= dut.ff_done_ok;
+      answer_reason <= dut.ff_done_reason;
+      answer_block <= dut.ff_done_block;
+      answer_state <= dut.ff_done_state;
+    end
+  end
+
+  task automatic wait_handover();
+    integer waited;
+    waited = 0;
+    while (dut.ho_active_reg && waited < 200000) begin
+      @(posedge clk);
+      waited = waited + 1;
+    end
+    if (dut.ho_active_reg) fail("handover did not end");
+    ho_busy = 1'b0;
+  endtask
+
+  // Write the result and peak and the HANDOVER command, then check the
+  // pending result, the state and chan_enable while the engine runs
+  task automatic handover_begin(input integer ch, input [15:0] result);
+    write_reg(ch_addr(ch, HANDOVER_WORD), {13'h1fff, PEAK, result});
+    expect_reg(ch_addr(ch, HANDOVER_WORD), {13'd0, PEAK, result});
+    write_reg(ch_addr(ch, CMD), HANDOVER);
+    ho_busy         = 1'b1;
+    want_state[ch]  = `CPG_CH_HANDOVER;
+    want_reason[ch] = BY_COMMAND;
+    want_enable[ch] = 1'b1;
+    want_count[ch]  = 8'd0;
+  endtask
+
+  // Check the outcome of a handover against the engine's answer and the model
+  task automatic handover_end(input integer ch, input bit kept, input [3:0] code);
+    logic [31:0] data;
+    wait_handover();
+    repeat (3) @(posedge clk);
+    read_reg(ch_addr(ch, RESULT), data);
+    `CHECK_EQ($sformatf("channel %0d handover result", ch), data, {
+              24'd0, code, kept ? 2'd1 : 2'd2, 2'd3});
+    want_count[ch] = 8'd0;
+    if (code != BROKEN) want_reason[ch] = BY_COMMAND;
+    if (kept) begin
+      `CHECK_EQ("engine answer ok", answer_ok, 1);
+      `CHECK_EQ("engine answer block", answer_block, case_first);
+      checks = checks + 1;
+      if (answer_state !== expected[0]) fail("engine answer differs from the model's state");
+      want_seq[ch] = want_seq[ch] + 1;
+      want_run[ch] = want_run[ch] + 1;
+      want_entry[ch] = compose_entry(answer_state, answer_block, 2'd1, want_run[ch], want_seq[ch]);
+      checks = checks + 1;
+      if (want_entry[ch][`CPG_CMD_STATE] !== expected[0])
+        fail("mailbox state is not the model's state at the armed block");
+      loop_want.push_back({6'(ch), want_run[ch], 2'd1, `CPG_MODE_FLL});
+      want_state[ch]  = `CPG_CH_PULL_IN;
+      want_enable[ch] = 1'b1;
+      accepted = accepted + 1;
+      expect_reg(ch_addr(ch, LAST_BLOCK), case_first);
+    end else begin
+      `CHECK_EQ("engine answer refused", answer_ok, 0);
+      if (code != BROKEN) begin
+        want_state[ch] = `CPG_CH_IDLE;
+      end
+      want_enable[ch] = 1'b0;
+      refused = refused + 1;
+    end
+  endtask
+
+  task automatic apply_break();
+    @(negedge clk);
+    time_break = 1'b1;
+    @(negedge clk);
+    time_break = 1'b0;
+    repeat (4) @(posedge clk);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      want_state[ch]  = `CPG_CH_IDLE;
+      want_reason[ch] = BY_BREAK;
+      want_enable[ch] = 1'b0;
+      want_count[ch]  = 8'd0;
+      want_entry[ch]  = '0;
+    end
+  endtask
+
+  task automatic case_blocks();
+    set_block(case_band, case_index[41:10]);
+    if (L5_EN != 0) set_block(!case_band, case_band ? 32'd777 : 32'd555);
+  endtask
+
+  // ---------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------
   task automatic test_start();
@@ -683,7 +1002,7 @@ module tb_chan #(
     check_all();
 
     // register map errors
-    expect_error(1'b0, ch_addr(3, 8'h68));
+    expect_error(1'b0, ch_addr(3, 8'h6c));
     expect_error(1'b0, ch_addr(3, 8'h7c));
     expect_error(1'b1, ch_addr(3, STATUS));
     expect_error(1'b1, ch_addr(3, RESULT));
@@ -958,6 +1277,100 @@ module tb_chan #(
     check_all();
   endtask
 
+  // A handover to pull-in, with commands to the busy engine and channel
+  task automatic test_handover();
+    logic [31:0] data;
+    integer other;
+    integer irq_before;
+    load_case(L5_EN != 0 ? "l5" : "switch_error");
+    case_blocks();
+    table_holds = 1'b1;
+    other = case_channel == 1 ? 4 : 1;
+    stage_random(other);
+    command(other, START | NEXT, 32'd0, `CPG_MODE_PLL);
+    stage_random(case_channel);
+    irq_before = state_irqs;
+    handover_begin(case_channel, case_result);
+    read_reg(ch_addr(case_channel, RESULT), data);
+    `CHECK_EQ("result while the engine runs", data, {24'd0, 4'd0, PENDING, 2'd3});
+    check_channel(case_channel);
+
+    // the channel and the engine are busy
+    command(case_channel, START, case_first + 5, `CPG_MODE_PLL);
+    command(case_channel, STOP, case_first + 5, `CPG_MODE_OFF);
+    command(7, HANDOVER, 32'd0, `CPG_MODE_OFF);
+    command(other, HANDOVER, 32'd0, `CPG_MODE_OFF);
+    read_reg(ch_addr(case_channel, STATUS), data);
+    `CHECK_EQ("state while the engine runs", data[2:0], `CPG_CH_HANDOVER);
+
+    handover_end(case_channel, 1'b1, case_reason);
+    `CHECK_EQ("state interrupts of a handover", state_irqs - irq_before, 2);
+    `CHECK_EQ("engine answers", answers, 1);
+    if (popped == 0) fail("no segment applied");
+    check_all();
+
+    // a later START replaces the handed-over state as a restart
+    stage_random(case_channel);
+    command(case_channel, START, case_first + 3, `CPG_MODE_PLL);
+    check_all();
+  endtask
+
+  // Refusals: result not held, channel running, then a handover that works
+  task automatic test_handover_refused();
+    integer cmd_before;
+    load_case("refused");
+    case_blocks();
+    table_holds = 1'b0;
+    cmd_before = cmd_irqs;
+    handover_begin(case_channel, case_result);
+    handover_end(case_channel, 1'b0, NOT_HELD);
+    `CHECK_EQ("command interrupt of a refused handover", cmd_irqs - cmd_before, 1);
+    `CHECK_EQ("engine answer reason", answer_reason, NOT_HELD);
+    `CHECK_EQ("segments popped by a refused handover", popped, 0);
+    check_all();
+
+    // channels that run are refused before the engine is asked
+    stage_random(3);
+    command(3, START | NEXT, 32'd0, `CPG_MODE_FLL);
+    command(3, HANDOVER, 32'd0, `CPG_MODE_OFF);
+    @(negedge clk);
+    chan_running[case_channel] = 1'b1;
+    command(case_channel, HANDOVER, 32'd0, `CPG_MODE_OFF);
+    @(negedge clk);
+    chan_running[case_channel] = 1'b0;
+    `CHECK_EQ("engine answers", answers, 1);
+    check_all();
+
+    table_holds = 1'b1;
+    handover_begin(case_channel, case_result);
+    handover_end(case_channel, 1'b1, case_reason);
+    check_all();
+  endtask
+
+  // A time break in the middle abandons the handover, and the next one works
+  task automatic test_handover_break();
+    logic [31:0] data;
+    load_case("time_break");
+    case_blocks();
+    table_holds = 1'b1;
+    handover_begin(case_channel, case_result);
+    repeat (1500) @(posedge clk);
+    `CHECK_EQ("engine answers before the break", answers, 0);
+    check_channel(case_channel);
+    apply_break();
+    handover_end(case_channel, 1'b0, BROKEN);
+    `CHECK_EQ("engine answer reason", answer_reason, BROKEN);
+    check_all();
+
+    // the engine flushes before it takes the next request
+    stage_random(0);
+    command(0, START | NEXT, 32'd0, `CPG_MODE_PLL);
+    handover_begin(case_channel, case_result);
+    handover_end(case_channel, 1'b1, case_reason);
+    `CHECK_EQ("engine answers", answers, 2);
+    check_all();
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -987,6 +1400,15 @@ module tb_chan #(
     lstat_valid      = 1'b0;
     lstat_channel    = '0;
     lstat_data       = '0;
+    case_loaded      = 1'b0;
+    case_channel     = 0;
+    case_result      = '0;
+    case_tcfg        = '0;
+    case_segments    = 0;
+    table_holds      = 1'b0;
+    ho_busy          = 1'b0;
+    answers          = 0;
+    popped           = 0;
     reset_reference();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -999,6 +1421,9 @@ module tb_chan #(
       "time_break": test_break();
       "race": test_race();
       "reset": test_reset();
+      "handover": test_handover();
+      "handover_refused": test_handover_refused();
+      "handover_break": test_handover_break();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -85,3 +85,37 @@ chan_reset_verilator_TOP := tb_chan
 chan_reset_verilator_ARGS := +test=reset
 chan_reset_verilator_SEED := 14
 chan_reset_verilator_SIM := verilator
+
+# Handovers through the engine, with the engine's model script writing each case
+CHAN_ROOT := +root=$(abspath .)
+
+TESTS += chan_handover
+chan_handover_FILES := dv/unit/chan/files.f
+chan_handover_TOP := tb_chan
+chan_handover_ARGS := $(CHAN_ROOT) +test=handover
+chan_handover_SEED := 15
+
+TESTS += chan_handover_l1l5
+chan_handover_l1l5_FILES := dv/unit/chan/files.f
+chan_handover_l1l5_TOP := tb_chan_l1l5
+chan_handover_l1l5_ARGS := $(CHAN_ROOT) +test=handover
+chan_handover_l1l5_SEED := 16
+
+TESTS += chan_handover_refused
+chan_handover_refused_FILES := dv/unit/chan/files.f
+chan_handover_refused_TOP := tb_chan
+chan_handover_refused_ARGS := $(CHAN_ROOT) +test=handover_refused
+chan_handover_refused_SEED := 17
+
+TESTS += chan_handover_break
+chan_handover_break_FILES := dv/unit/chan/files.f
+chan_handover_break_TOP := tb_chan
+chan_handover_break_ARGS := $(CHAN_ROOT) +test=handover_break
+chan_handover_break_SEED := 18
+
+TESTS += chan_handover_verilator
+chan_handover_verilator_FILES := dv/unit/chan/files.f
+chan_handover_verilator_TOP := tb_chan
+chan_handover_verilator_ARGS := $(CHAN_ROOT) +test=handover_refused
+chan_handover_verilator_SEED := 19
+chan_handover_verilator_SIM := verilator

@@ -1,5 +1,6 @@
 // Testbench for cpg_pred
 `timescale 1ns / 1ps
+`include "cpg_defs.vh"
 
 module tb_pred #(
     parameter L5_EN = 0
@@ -7,7 +8,7 @@ module tb_pred #(
 
   localparam NUM_CH = L5_EN ? 36 : 24;
   localparam NT = NUM_CH + 2;
-  localparam NC = 6;
+  localparam NC = `CPG_NUM_SEG_CLIENTS;
   localparam DEPTH = 4;
 
   // register map
