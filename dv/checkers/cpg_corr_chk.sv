@@ -83,7 +83,7 @@ module cpg_corr_chk #(
           if (valid) begin
             last_index <= index;
             have_last  <= 1'b1;
-            if (have_last && index != last_index + 1 && since_break >= BREAK_SLACK) begin
+            if (have_last && index != last_index + 1 && since_break >= BREAK_SLACK && !time_break) begin
               jump_open <= 1'b1;
               jump_age  <= 0;
             end

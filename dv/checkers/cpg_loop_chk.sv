@@ -35,8 +35,14 @@ module cpg_loop_chk #(
   assert property (@(posedge clk) !rst_n |-> dump_ready == 4'd0 && ctab_req_ready == 4'd0)
   else $error("dump or lookup accepted in reset");
 
+  // The first edge in reset only loads the reset values, so the check starts
+  // one edge later (the checker's own history is empty before that).
+  int unsigned edges_seen = 0;
+
+  always @(posedge clk) if (edges_seen < 2) edges_seen <= edges_seen + 1;
+
   reset_no_request :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !rd_req_valid)
+  assert property (@(posedge clk) edges_seen >= 2 && !rst_n && $past(!rst_n) |-> !rd_req_valid)
   else $error("assistance request in reset");
 
   // Dumps: one lane at a time, only when offered, never for a channel still in integration

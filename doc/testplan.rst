@@ -1,0 +1,233 @@
+Test plan
+=========
+
+The block is verified at two levels. Unit testbenches under ``dv/unit`` test
+the units that are hard to reach from the ports, and the top-level testbench
+``dv/tb/tb_top.sv`` tests the whole block in both builds through its ports
+only. Expected values come from the reference model in ``dv/model`` (see its
+README), which is written from the interface specification, never from the
+RTL. Bound checkers in ``dv/checkers`` carry the assertions of every unit and
+are compiled into every top-level run.
+
+Top-level testbench
+-------------------
+
+``tb_top`` instantiates ``cpg_top_l1``, or ``cpg_top_l1l5`` when
+``CPG_L1L5`` is defined (``dv/tb/files_l1l5.f`` defines it). Around the design
+sit these models:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - File
+     - What it does
+   * - band port
+     - ``cpg_tb_band.sv``
+     - drives one sample per ``fe_clk`` edge from a model file, or random
+       samples, so that file line ``N`` is the sample that gets count ``N``
+       (driven for edge ``N + 3`` after an fe reset release). It can force
+       ``valid`` low on a range of counts.
+   * - AXI4-Lite master
+     - ``cpg_tb_axil_master.sv``
+     - read and write tasks with the response checked, a write and a read
+       raised in one cycle, the first access after a core reset with the edge on
+       which it was accepted, and checks of the slave's handshake rules.
+       Transactions in flight when ``rst_n`` falls are abandoned.
+   * - AXI4 memory
+     - ``cpg_tb_axi_mem.sv``
+     - sparse 128-bit memory with random ready on AW, W and AR and random gaps
+       on R and B, SLVERR or DECERR on chosen address ranges, one ID and no
+       reordering. ``rst_n`` clears its channels and keeps its contents. It
+       checks every burst (size, INCR, length, 4 KB, cache, ID, strobes,
+       WLAST), at most four bursts outstanding each way, stable payloads, and
+       no valid during reset.
+
+``clk`` runs at 360 MHz and ``fe_clk`` at 40.92 MHz with a random phase. A
+watchdog ends a run after ``+max_cycles`` core cycles (2,000,000 by default).
+Each test ends with exactly one ``RESULT: PASS`` line, or with ``RESULT: FAIL``
+and ``$fatal``.
+
+Runs that use the model call it through ``$system`` in the run folder: the
+scenario and its band files are written before power-on, the START script
+once the testbench knows the current block, and the record check at the end.
+
+Random initial state
+~~~~~~~~~~~~~~~~~~~~
+
+Nothing in the testbench depends on the design's initial values. The smoke and
+reset tests run the design from random register values (the simulator's
+two-state random start on the top module). ``make test-verilator`` builds the
+testbench of each build under Verilator with ``--x-initial unique`` and runs the
+smoke test with random reset values. That build takes about 15 minutes per
+build on two compile jobs, so it is not part of CI. The resets start high and
+fall at time 0, so that the design's asynchronous reset assertion sees an edge.
+
+Reset synchronizers
+~~~~~~~~~~~~~~~~~~~
+
+The interface specification gives the first accepted AXI4-Lite transfer after a
+core reset (edge 2) and the first captured sample after an fe reset (the sample
+driven for edge 3) counted from the units' own synchronized resets. The number
+of edges the top-level reset synchronizers add in front of them is set with
+``+reset_sync_edges=N``. It is 0 by default, which reads the two rules as if
+they applied at the top-level pins.
+
+Tests
+-----
+
+Every test runs in both builds on a fixed seed. The names below are the
+``tests.mk`` names without the ``_l1`` or ``_l1l5`` suffix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - What it does
+     - Cover points
+   * - ``top_smoke``
+     - Reads ``ID``, ``VERSION`` and ``CONFIG``, writes and reads ``SCRATCH``,
+       writes read-only registers and a partial strobe, accesses unmapped
+       addresses in every gap of the map (global offsets, ``0x0A00``,
+       ``0x8000`` and above, ring-table word 7, ring ids the build does not
+       have), the interrupt registers, and every ring-table write rule on an
+       output ring and an input ring.
+     - SLVERR with ``RDATA = 0`` for each unmapped range; a read and a write in
+       one cycle (write served first, the read sees the new value), also with
+       either one unmapped; ring-table refusals while enabled and for pointers
+       at or above ``SIZE``; ``irq`` low with nothing enabled.
+   * - ``top_resets``
+     - With register traffic running, resets the core alone and then the front
+       end alone, four times each, with random hold times and random points in
+       the traffic.
+     - The first read or write after a core reset accepted on edge 2; scratch,
+       interrupt and FE registers cleared by the core reset; the count kept
+       across a core reset (within 64 counts of the band port's) and entries
+       dropped meanwhile; no gap filled after it; TIME_BREAK and ``irq`` after
+       an fe reset; the count restarted; one missing sample counted for one
+       sample driven with ``valid`` low after the release.
+   * - ``top_track_one``
+     - Starts L1 channel 0 from the truth at 40 dB-Hz with START, reads the
+       measurement records from memory and has the model compare them.
+     - Every epoch tag equal to the truth; code phase, carrier phase, Doppler,
+       code rate and flags bit for bit; C/N0 and lock from the loop's status.
+   * - ``top_track_all``
+     - The same with every channel of the build active at once.
+     - All lanes full; L1 and L5 channels in one record; round-robin of the
+       snapshots of several lanes.
+   * - ``top_track_backpressure``
+     - ``top_track_one`` with the memory's ready and response gaps at 35 to 45
+       percent, responses delayed up to 24 cycles, and a slow register master.
+     - Records bit for bit under backpressure on all five AXI channels.
+   * - ``top_fifo_overflow``
+     - While channel 0 tracks, stops ``clk`` for 300 ``fe_clk`` cycles inside
+       one L1 block, so the sample FIFO overflows.
+     - ``FE_DROPPED`` rises and FE_LOSS is raised; the block is invalid, so the
+       loop holds, and every later record still matches the model.
+   * - ``top_ring_full``
+     - A measurement ring of 3 entries that software stops emptying for five
+       epochs, then empties again.
+     - Records refused by a full ring are counted in ``DROPPED`` with
+       MEAS_DROP; the records before and after match the model.
+   * - ``top_ring_error``
+     - SLVERR on one beat of the next record's entry, then the ring is
+       enabled again.
+     - ``STOPPED``, ``RESP`` = 2, ``RING_ERROR4`` bit 0 and RING_ERROR;
+       ``TAIL`` not moved; ``ENABLE`` clears ``STOPPED`` and keeps ``RESP``;
+       the records after it match the model.
+   * - ``top_reset_dma``
+     - A core reset while a record's write bursts are outstanding, then setup
+       and START again.
+     - No burst, beat or response owed after the reset (memory checks); the
+       first read accepted on edge 2; records of the new run bit for bit.
+   * - ``top_reset_read``
+     - ``top_segment`` with a core reset while the segment fetch is in flight,
+       then setup and START again.
+     - No read burst or beat owed after the reset; the first write accepted on
+       the expected edge; the prediction ring read again from its start and the
+       records of the new run bit for bit.
+   * - ``top_segment``
+     - Channel 0 tracks through four prediction segments fetched from its
+       prediction ring. Two of them carry a deliberate frequency error of 6 Hz
+       and -3 Hz.
+     - Switches in mid-block and at a block's first and last sample; the
+       offset part survives every switch (no slip) and the records stay bit for
+       bit with the model.
+   * - ``top_bias``
+     - Channel 0 (and channel 24 in the L1/L5 build) tracked for 200 ms at
+       40 dB-Hz with a 0.1 Hz DLL. Runs outside CI through ``make test-bias``.
+     - Mean code-phase error of the records against the truth, after the first
+       20 epochs, under 0.01 chip, and every record bit for bit. The narrow DLL
+       keeps the tracking noise (about 0.006 chip at 1 Hz on L5, correlated over
+       hundreds of milliseconds) from posing as a bias.
+
+``model_selftest`` runs the model's own self-test (both NCO engines against
+each other and against every lane case, and the loop's tables and example
+coefficients against the tracking-loop section) and writes the lane cases and
+the search cases. Writing a search case fails when its fixed-point statistic
+is more than 1.0 dB from the floating-point detector, so a change to the model
+that breaks the NCO rules or the acquisition target fails CI.
+
+Lane cases
+~~~~~~~~~~
+
+The correlator's unit testbench runs the model's lane cases, which cover code
+epochs on a block's first and last sample, a dump across blocks, the Doppler
+crossing zero while the code NCO wraps on a block's last sample, a segment
+switch, a code epoch and a measurement epoch on one sample, a correction
+applied at block ``k + 2``, a stale correction from an earlier run and an
+invalid block. The model's README describes them and their files.
+
+Simulation rate
+---------------
+
+The rate depends mostly on how many channels run, because an idle lane costs
+little. It was measured between the START and the end of a run, from the
+``rate mark`` lines the testbench prints with the wall clock, with two runs in
+parallel on an 8-core machine:
+
+with the simulator running ``tb_top`` from ``dv/tb/files_l1.f`` with
+``+test=track_all +end_count=120000 +max_cycles=9000000`` (seed 23) and
+``+test=bias +bias +end_count=8300000 +max_cycles=80000000`` (seed 41), and the
+same with ``dv/tb/files_l1l5.f``. The command line of the simulator is the one
+in ``tools/tools.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Run
+     - Core cycles
+     - Wall time
+     - Rate
+     - One simulated millisecond
+   * - L1
+     - 24 channels (``track_all``)
+     - 1,050,954
+     - 47.2 s
+     - 22,200 cycles/s
+     - 16 s
+   * - L1/L5
+     - 36 channels (``track_all``)
+     - 1,047,052
+     - 55.4 s
+     - 18,900 cycles/s
+     - 19 s
+   * - L1
+     - 1 channel (``bias``)
+     - 73,014,747
+     - 459 s
+     - 159,000 cycles/s
+     - 2.3 s
+   * - L1/L5
+     - 2 channels (``bias``)
+     - 73,010,793
+     - 449 s
+     - 163,000 cycles/s
+     - 2.2 s
+
+The 200-ms code-bias run takes about eight minutes per build and runs through
+``make test-bias``, outside CI. The CI tests take 70 to 200 s each, including
+the model's own runs, so the top-level tests of both builds take about five
+minutes of wall time on 8 cores next to the unit tests.

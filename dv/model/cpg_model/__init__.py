@@ -1,0 +1,1 @@
+"""Cooperstown-GNSS transaction-level reference model."""

@@ -1,0 +1,383 @@
+"""Lane cases: one channel's stimulus and expected dumps for the correlator testbench."""
+import os
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import codes
+from .defs import DEFS
+from .lane import correlate, snapshots
+from .nco import (BAND_L1, BAND_L5, BLOCK, ONE_CHIP, Channel, Correction, Schedule, Segment,
+                  Target, signed, wrap)
+from .signal import (Satellite, aiding_ratio, band_samples, nominal_code_rate, tracking_stream,
+                     truth_state)
+
+PARAM_NAMES = (
+    "band", "channel", "run", "first_block", "blocks", "spacing_near", "spacing_far",
+    "code_length", "sec_length", "boc", "k_aid", "g_nom", "segments", "corrections",
+    "dumps", "snapshots", "samples", "command_seq", "epoch_count",
+)
+
+EPOCH_PERIOD = 40920
+
+
+@dataclass
+class LaneCase:
+    name: str
+    target: Target
+    schedule: Schedule
+    satellite: Satellite
+    channel_id: int
+    spacing: tuple
+    blocks: int
+    seed: int
+    epochs: list = field(default_factory=list)
+    invalid_blocks: set = field(default_factory=set)
+    command_seq: int = 1
+    description: str = ""
+
+    @property
+    def first_block(self):
+        return self.schedule.start_block
+
+    @property
+    def first_sample(self):
+        return BLOCK * self.first_block
+
+    @property
+    def last_sample(self):
+        return BLOCK * (self.first_block + self.blocks)
+
+    def channel(self):
+        channel = Channel(self.target, self.schedule)
+        channel.integrate(self.last_sample + 2 * BLOCK)
+        return channel
+
+    def samples(self):
+        rng = np.random.default_rng(self.seed)
+        band = self.target.band
+        scale = 2 if band == BAND_L1 else 1
+        first_count = scale * self.first_sample
+        codes_i, codes_q = band_samples([self.satellite], first_count, scale * BLOCK * self.blocks, rng)
+        return tracking_stream(codes_i, codes_q, band)
+
+    def build(self):
+        channel = self.channel()
+        samples_i, samples_q = self.samples()
+        dumps = correlate(channel, samples_i, samples_q, self.first_sample, self.spacing,
+                          self.channel_id, self.schedule.run, self.invalid_blocks, self.last_sample)
+        snaps = snapshots(channel, self.epochs, self.channel_id, self.invalid_blocks, self.last_sample)
+        return channel, samples_i, samples_q, dumps, snaps
+
+    def command(self):
+        return DEFS.pack("CMD", seq=self.command_seq, run=self.schedule.run, kind=DEFS["CMD_START"],
+                         block=self.first_block, state=self.schedule.state.pack())
+
+    def tcfg(self):
+        target = self.target
+        return DEFS.pack("TCFG", code_len=target.length, sec_len=target.sec_length,
+                         boc=int(target.boc), band=target.band, kaid=target.k_aid, code_nom=target.g_nom)
+
+    def block_words(self):
+        words = []
+        band = self.target.band
+        for block in range(self.first_block, self.first_block + self.blocks):
+            word = 0 if block in self.invalid_blocks else 1
+            for number, count in self.epochs:
+                sample = count >> 1 if band == BAND_L1 else count
+                if sample >> 10 == block:
+                    word |= 2 | ((sample & (BLOCK - 1)) << 2) | (wrap(number, 32) << 32)
+            words.append(word)
+        return words
+
+    def write(self, folder):
+        channel, samples_i, samples_q, dumps, snaps = self.build()
+        os.makedirs(folder, exist_ok=True)
+        target = self.target
+        corrections = self.schedule.corrections
+        segments = self.schedule.segments
+
+        def hexfile(name, words, width):
+            digits = (width + 3) // 4
+            with open(os.path.join(folder, name), "w") as handle:
+                for word in words or [0]:
+                    handle.write(format(wrap(word, width), "0{}x".format(digits)) + "\n")
+
+        params = dict(
+            band=target.band, channel=self.channel_id, run=self.schedule.run,
+            first_block=self.first_block, blocks=self.blocks, spacing_near=self.spacing[0],
+            spacing_far=self.spacing[1], code_length=target.length, sec_length=target.sec_length,
+            boc=int(target.boc), k_aid=target.k_aid, g_nom=target.g_nom, segments=len(segments),
+            corrections=len(corrections), dumps=len(dumps), snapshots=len(snaps),
+            samples=len(samples_i), command_seq=self.command_seq, epoch_count=len(self.epochs),
+        )
+        hexfile("params.hex", [params[name] for name in PARAM_NAMES], 64)
+        hexfile("tcfg.hex", [self.tcfg()], DEFS["TCFG_W"])
+        hexfile("code.hex", codes.pack_words(target.code, DEFS["CODE_WORDS_PRIMARY"]), 64)
+        secondary = target.secondary if target.secondary is not None else []
+        hexfile("secondary.hex", codes.pack_words(secondary, DEFS["CODE_WORDS_SECONDARY"]), 64)
+        hexfile("command.hex", [self.command()], DEFS["CMD_W"])
+        hexfile("segments.hex", [segment.pack() for segment in segments], DEFS["SEG_W"])
+        hexfile("corrections.hex", [entry.pack() for entry in corrections], DEFS["CORR_W"])
+        hexfile("corr_visible.hex", [entry.visible_block for entry in corrections], 32)
+        sample_words = [(wrap(int(i), 6) << 6) | wrap(int(q), 6) for i, q in zip(samples_i, samples_q)]
+        hexfile("samples.hex", sample_words, 12)
+        hexfile("blocks.hex", self.block_words(), 64)
+        hexfile("dumps.hex", [dump.pack() for dump in dumps], DEFS["DUMP_W"])
+        hexfile("snapshots.hex", [snap.pack() for snap in snaps], DEFS["SNAP_W"])
+        contexts = [channel.block_states[block].pack()
+                    for block in range(self.first_block, self.first_block + self.blocks + 1)]
+        hexfile("context.hex", contexts, DEFS["NCO_STATE_W"])
+
+        with open(os.path.join(folder, "case.txt"), "w") as handle:
+            handle.write(f"name {self.name}\n")
+            handle.write(f"seed {self.seed}\n")
+            for line in self.description.strip().splitlines():
+                handle.write(f"# {line.strip()}\n")
+            for name in PARAM_NAMES:
+                handle.write(f"{name} {params[name]}\n")
+            for dump in dumps:
+                handle.write(f"dump index {dump.index} block {dump.block} period {dump.period} "
+                             f"flags 0x{dump.flags:x} prompt {dump.sums[2][0]} {dump.sums[2][1]}\n")
+            for snap in snaps:
+                handle.write(f"snapshot epoch {snap.epoch} index {snap.index} period {snap.period} "
+                             f"chip {snap.chip} frac 0x{snap.code_frac:08x} cycles 0x{snap.cycles:08x} "
+                             f"carrier 0x{snap.carrier_frac:08x} freq 0x{snap.freq:08x} "
+                             f"rate 0x{snap.code_rate:08x}\n")
+        return dumps, snaps
+
+
+def make_target(band, code, secondary=None, boc=False, k_aid=None):
+    return Target(band=band, code=code, secondary=secondary, boc=boc,
+                  k_aid=aiding_ratio(band) if k_aid is None else k_aid,
+                  g_nom=nominal_code_rate(band))
+
+
+def accumulated_code(channel, sample):
+    """Code advance in 2^-40 chip from the START sample to sample."""
+    total = 0
+    for piece in channel.pieces:
+        if piece.first >= sample:
+            break
+        total += (min(piece.last, sample) - piece.first) * piece.g_rate
+    return total
+
+
+def place_epoch(case, sample, share=0.5):
+    """Set the START code phase so that sample is a code epoch, and move the truth with it.
+
+    The code fraction at the epoch sample is about (1 - share) of the last step.
+    """
+    channel = Channel(case.target, case.schedule)
+    channel.integrate(sample + BLOCK)
+    before = accumulated_code(channel, sample - 1)
+    step = accumulated_code(channel, sample) - before
+    span = case.target.length * ONE_CHIP
+    position = (-before - 1 - int(step * share)) % span
+    state = case.schedule.state
+    old = state.chip * ONE_CHIP + state.frac
+    state.chip, state.frac = position >> 40, position & (ONE_CHIP - 1)
+    shift = ((position - old) % span) / ONE_CHIP
+    case.satellite.code_phase += shift
+
+
+def base_case(name, band, code, seed, start_block, blocks, doppler, rate=0.0, jerk=0.0,
+              secondary=None, boc=False, channel_id=0, spacing=(4, 10), cn0=48.0, k_aid=None):
+    target = make_target(band, code, secondary, boc, k_aid)
+    scale = 2 if band == BAND_L1 else 1
+    rng = np.random.default_rng(seed)
+    satellite = Satellite(band=band, code=code, origin=scale * BLOCK * start_block,
+                          code_phase=float(rng.uniform(0, len(code))),
+                          carrier_phase=float(rng.uniform(0, 1)), doppler=doppler, rate=rate,
+                          jerk=jerk, secondary=secondary, boc=boc, cn0=cn0,
+                          data=codes.random_code(64, rng))
+    state = truth_state(satellite, BLOCK * start_block, target.k_aid, target.g_nom)
+    state.pn = int(rng.integers(1, 1 << 23))
+    schedule = Schedule(start_block=start_block, state=state, run=int(rng.integers(1, 255)))
+    return LaneCase(name=name, target=target, schedule=schedule, satellite=satellite,
+                    channel_id=channel_id, spacing=spacing, blocks=blocks, seed=seed)
+
+
+def add_epochs(case, first_count, count, period=EPOCH_PERIOD, number=0):
+    case.epochs = [(number + index, first_count + index * period) for index in range(count)]
+
+
+def case_epoch_block_edges():
+    start = 600000
+    blocks = 24
+    case = base_case("epoch_block_edges", BAND_L1, codes.ca_code(7), 11, start, blocks,
+                     doppler=1234.5, channel_id=5, spacing=(3, 9))
+    case.description = """Code epochs on the first sample of block first+2 and the last
+    sample of block first+21, static Doppler, C/A PRN 7."""
+    first_epoch = BLOCK * (start + 2)
+    second_epoch = BLOCK * (start + 21) + BLOCK - 1
+    state = case.schedule.state
+    state.rate_p = 0
+    state.jerk = 0
+    case.satellite.rate = 0.0
+    target = case.target
+    wanted = round(target.length * ONE_CHIP / (second_epoch - first_epoch))
+    aided = (state.freq * target.k_aid) >> 64
+    state.code_seg = signed(wanted - target.g_nom - aided, 32)
+    place_epoch(case, first_epoch)
+    add_epochs(case, 2 * BLOCK * (start + 3) + 2 * 100, 2)
+    return case, [("epoch", first_epoch), ("epoch", second_epoch)]
+
+
+def case_dump_across_blocks():
+    rng = np.random.default_rng(12)
+    start = 2100000
+    code = codes.random_code(10230, rng)
+    secondary = codes.random_code(10, rng)
+    case = base_case("dump_across_blocks", BAND_L5, code, 12, start, 90, doppler=-2210.0, rate=-0.8,
+                     secondary=secondary, channel_id=26, spacing=(2, 6))
+    case.description = """L5 channel with a random 10230-chip code and a 10-chip secondary
+    code. Each dump spans about 40 blocks."""
+    place_epoch(case, BLOCK * (start + 3) + 517)
+    add_epochs(case, BLOCK * (start + 10) + 2 * 33, 2)
+    return case, [("epoch", BLOCK * (start + 3) + 517)]
+
+
+def case_doppler_zero_wrap():
+    rng = np.random.default_rng(13)
+    start = 1500000
+    blocks = 24
+    code = codes.random_code(1023, rng)
+    case = base_case("doppler_zero_wrap", BAND_L1, code, 13, start, blocks, doppler=0.0,
+                     boc=True, channel_id=14, spacing=(5, 12))
+    case.description = """BOC(1,1) channel whose Doppler falls through zero on the step from the
+    second-last to the last sample of block first+17, which is also a code epoch.
+    G is recomputed with a negative F at the next block start."""
+    crossing = BLOCK * (start + 17) + BLOCK - 1
+    state = case.schedule.state
+    rate = -(3 << 22)
+    state.rate_p = rate << 8
+    state.rate_o = 0
+    state.jerk = 0
+    state.freq_o = 1 << 20
+    steps = crossing - 1 - BLOCK * start
+    state.freq_p = signed(-rate // 2 - steps * rate - state.freq_o, 64)
+    case.satellite.doppler = state.freq / 2 ** 64 * 20.46e6
+    case.satellite.rate = rate / 2 ** 64 * 20.46e6 ** 2
+    place_epoch(case, crossing)
+    add_epochs(case, 2 * crossing - 2 * 40920 + 2 * 7, 3)
+    return case, [("epoch", crossing), ("sign", crossing)]
+
+
+def case_switch_epoch_measure():
+    start = 900000
+    blocks = 24
+    case = base_case("switch_epoch_measure", BAND_L1, codes.ca_code(23), 14, start, blocks,
+                     doppler=-3321.0, rate=0.35, jerk=0.002, channel_id=11, spacing=(4, 8))
+    case.description = """A segment switch, a code epoch and a measurement epoch on tracking
+    sample 1024(first+9)+301. The segment changes F_p, R_p, J and G_seg. The code
+    fraction at the epoch is below G/4, so the L1 snapshot borrows from the chip
+    index and the period count, which wraps from 0xFFFFFFFF to 0 there."""
+    switch = BLOCK * (start + 9) + 301
+    state = case.schedule.state
+    case.schedule.segments = [Segment(start=2 * switch, freq=state.freq_p + (5 << 40),
+                                      rate=state.rate_p - (1 << 30), jerk=-12345,
+                                      code=state.code_seg + 777)]
+    state.period = 0xFFFFFFFF
+    place_epoch(case, switch, share=0.9)
+    add_epochs(case, 2 * switch, 1, number=41)
+    case.epochs.append((42, 2 * switch + 2 * 20460))
+    return case, [("epoch", switch), ("switch", switch)]
+
+
+def case_correction_k2():
+    start = 300000
+    blocks = 48
+    case = base_case("correction_k2", BAND_L1, codes.ca_code(3), 15, start, blocks,
+                     doppler=845.0, rate=-0.2, channel_id=0, spacing=(2, 4))
+    case.description = """Two loop corrections, each computed from the dump in block k and due at
+    block k+2. Each entry is visible from the context load of block k+1."""
+    _, _, _, dumps, _ = case.build()
+    corrections = []
+    for number, dump in enumerate(dumps[:2]):
+        corrections.append(Correction(seq=number + 1, run=case.schedule.run, block=dump.block + 2,
+                                      dfreq=(-1) ** number * (3 << 38), drate=-(5 << 20) * (number + 1),
+                                      dcode=1000 * (number + 1), visible_block=dump.block + 1))
+    case.schedule.corrections = corrections
+    add_epochs(case, 2 * BLOCK * (start + 30) + 2 * 5, 1)
+    return case, [("applied", entry.block) for entry in corrections]
+
+
+def case_stale_correction():
+    start = 310000
+    blocks = 30
+    case = base_case("stale_correction", BAND_L1, codes.ca_code(31), 16, start, blocks,
+                     doppler=-1500.0, channel_id=12, spacing=(6, 14))
+    case.description = """The correction table holds an entry of the previous run (run - 1), due
+    at block first+3, from before the START. It must never be applied. A fresh
+    entry of the current run follows and is applied at its block."""
+    run = case.schedule.run
+    case.schedule.corrections = [
+        Correction(seq=7, run=wrap(run - 1, 8), block=start + 3, dfreq=1 << 45, drate=1 << 30,
+                   dcode=50000, visible_block=start),
+        Correction(seq=8, run=run, block=start + 25, dfreq=-(1 << 37), drate=0, dcode=-300,
+                   visible_block=start + 24),
+    ]
+    add_epochs(case, 2 * BLOCK * (start + 5) + 2 * 1000, 2)
+    return case, [("ignored", start + 3), ("applied", start + 25)]
+
+
+def case_invalid_block():
+    start = 700000
+    blocks = 44
+    case = base_case("invalid_block", BAND_L1, codes.ca_code(12), 17, start, blocks,
+                     doppler=3000.0, channel_id=23, spacing=(1, 31))
+    case.description = """Block first+30 is flagged invalid in the ring metadata. The dump that
+    covers it carries the invalid flag and the NCOs go on as usual."""
+    case.invalid_blocks = {start + 30}
+    add_epochs(case, 2 * BLOCK * (start + 30) + 2 * 10, 2)
+    return case, []
+
+
+CASES = {
+    "epoch_block_edges": case_epoch_block_edges,
+    "dump_across_blocks": case_dump_across_blocks,
+    "doppler_zero_wrap": case_doppler_zero_wrap,
+    "switch_epoch_measure": case_switch_epoch_measure,
+    "correction_k2": case_correction_k2,
+    "stale_correction": case_stale_correction,
+    "invalid_block": case_invalid_block,
+}
+
+
+def check_corners(case, corners, channel, dumps):
+    """Each case must really contain the corner it is named for."""
+    errors = []
+    epoch_samples = {dump.index for dump in dumps}
+    for kind, value in corners:
+        if kind == "epoch" and value not in epoch_samples:
+            errors.append(f"no code epoch at {value}")
+        if kind == "sign":
+            before, _ = channel.state_at(value - 1)
+            after, _ = channel.state_at(value)
+            if not (before.freq >= 0 > after.freq):
+                errors.append(f"Doppler does not cross zero into {value}")
+        if kind == "switch":
+            state, _ = channel.state_at(value)
+            if state.freq_p != signed(case.schedule.segments[0].freq, 64):
+                errors.append(f"segment not loaded at {value}")
+        if kind in ("applied", "ignored"):
+            before = channel.block_states[value]
+            after, _ = channel.state_at(BLOCK * value)
+            changed = after.code_dll != before.code_dll
+            if changed != (kind == "applied"):
+                errors.append(f"correction at block {value} {'not ' if kind == 'applied' else ''}applied")
+    return errors
+
+
+def write_cases(folder, names=None):
+    failures = 0
+    for name in names or CASES:
+        case, corners = CASES[name]()
+        dumps, snaps = case.write(os.path.join(folder, name))
+        channel = case.channel()
+        errors = check_corners(case, corners, channel, dumps)
+        status = "ok" if not errors else "; ".join(errors)
+        print(f"{name}: {len(dumps)} dumps, {len(snaps)} snapshots, {status}")
+        failures += bool(errors)
+    return failures

@@ -1,0 +1,367 @@
+"""Top-level test cases: scenario files, register scripts and the record check."""
+import os
+
+import numpy as np
+
+from .loop import LoopChannel, LoopChannelConfig, LoopGlobals, coefficients
+from .nco import BAND_L1, BAND_L5, BLOCK
+from .records import Entry, Expected, compare, read_records
+from .scenario import SatelliteSpec, Scenario, ScenarioSpec
+from .signal import TRACK_RATE
+from .tracker import TrackedChannel
+
+CHANNELS = {"l1": 24, "l1l5": 36}
+NOMINAL = 40920000
+TIME_SET = dict(seconds=1234, samples=5000000, frac=0x40000000, rate=1000)
+MODE_PLL = 3
+SPACING = {BAND_L1: (4, 10), BAND_L5: (2, 5)}
+
+
+def channel_band(channel):
+    return BAND_L1 if channel < 24 else BAND_L5
+
+
+def make_satellite(rng, channel, cn0):
+    band = channel_band(channel)
+    if band == BAND_L1:
+        return SatelliteSpec(channel=channel, band=band, prn=channel + 1,
+                             doppler=float(rng.uniform(-4500, 4500)), rate=float(rng.uniform(-1.5, 1.5)),
+                             jerk=float(rng.uniform(-0.02, 0.02)), code_phase=float(rng.uniform(0, 1023)),
+                             carrier_phase=float(rng.uniform(0, 1)), cn0=cn0, code_seed=1000 + channel)
+    return SatelliteSpec(channel=channel, band=band, code_length=10230, secondary_length=10,
+                         doppler=float(rng.uniform(-3500, 3500)), rate=float(rng.uniform(-1.2, 1.2)),
+                         jerk=float(rng.uniform(-0.02, 0.02)), code_phase=float(rng.uniform(0, 10230)),
+                         carrier_phase=float(rng.uniform(0, 1)), cn0=cn0, code_seed=1000 + channel)
+
+
+def named_spec(name, build, seed=None, length_ms=None):
+    """The scenarios the top-level tests use."""
+    channels = CHANNELS[build]
+    rng = np.random.default_rng(seed if seed is not None else 7)
+    segments = []
+    dll_bw = 1.0
+    if name == "track_one":
+        satellites = [make_satellite(rng, 0, 40.0)]
+        milliseconds = 4
+    elif name == "track_all":
+        satellites = [make_satellite(rng, channel, 40.0) for channel in range(channels)]
+        milliseconds = 3
+    elif name == "segment":
+        satellites = [make_satellite(rng, 0, 40.0)]
+        milliseconds = 7
+        segments = [[20, 311, 0.0], [40, 517, 6.0], [61, 0, 0.0], [82, 1023, -3.0]]
+    elif name == "bias":
+        satellites = [make_satellite(rng, channel, 40.0) for channel in ([0, 24] if build == "l1l5" else [0])]
+        milliseconds = 202
+        dll_bw = 0.1
+    else:
+        raise SystemExit(f"unknown scenario {name}")
+    if length_ms:
+        milliseconds = length_ms
+    return ScenarioSpec(name=name, build=build, seed=int(rng.integers(1, 1 << 30)),
+                        counts=40920 * milliseconds, satellites=satellites,
+                        epoch_start=40920, epoch_period=40920, segments=segments, dll_bw=dll_bw)
+
+
+def write_scenario(name, build, folder, seed=None, length_ms=None):
+    spec = named_spec(name, build, seed, length_ms)
+    os.makedirs(folder, exist_ok=True)
+    spec.save(os.path.join(folder, "scenario.json"))
+    scenario = Scenario(spec)
+    for band in scenario.bands():
+        scenario.write_band_file(band, os.path.join(folder, f"band_{'l1' if band == BAND_L1 else 'l5'}.hex"))
+    setup_script(spec).save(os.path.join(folder, "setup.txt"))
+    print(f"scenario {name} ({build}): {len(spec.satellites)} signals, {spec.counts} counts")
+    return 0
+
+
+def load_codes(script, scenario):
+    """C/A codes by the fill engine, other codes through the window, and the target settings."""
+    for index, item in enumerate(scenario.spec.satellites):
+        satellite = scenario.satellites[index]
+        target = item.channel
+        base = 0x3000 + 64 * target
+        script.comment(f"codes of target {target}")
+        script.write(0x0700, target)
+        if item.prn:
+            script.write(0x0710, item.prn)
+            script.poll(0x0714, 0x2, 0x7, 20000)
+        else:
+            script.write(0x0704, 0)
+            script.write(0x0708, 0)
+            for first in range(0, satellite.length, 32):
+                chips = satellite.code[first:first + 32]
+                script.write(0x070C, sum(int(bit) << number for number, bit in enumerate(chips)))
+        if satellite.secondary is not None:
+            script.write(0x0704, 1)
+            script.write(0x0708, 0)
+            for first in range(0, len(satellite.secondary), 32):
+                chips = satellite.secondary[first:first + 32]
+                script.write(0x070C, sum(int(bit) << number for number, bit in enumerate(chips)))
+        script.write(base + 0x00, satellite.length)
+        script.write(base + 0x04, 0 if satellite.secondary is None else len(satellite.secondary))
+        script.write(base + 0x08, int(satellite.boc))
+        near, far = SPACING[item.band]
+        script.write(0x7000 + 32 * target, near | (far << 8))
+
+
+def setup_script(spec):
+    """Settings made once before any channel starts: codes, targets and epochs."""
+    script = Script()
+    script.comment(f"scenario {spec.name}")
+    load_codes(script, Scenario(spec))
+    script.write(0x0108, spec.epoch_start)
+    script.write(0x010C, spec.epoch_start >> 32)
+    script.write(0x0110, spec.epoch_period)
+    script.write(0x0100, 1)
+    return script
+
+
+def time_set_count(start_block):
+    return 2 * BLOCK * start_block - 2 * BLOCK
+
+
+def receiver_time(count, start_block):
+    """T(count) after the set: seconds and sub-second in 2^-32 sample, or None before it."""
+    change = time_set_count(start_block)
+    if count < change:
+        return None
+    scale = 1 << 32
+    total = ((TIME_SET["seconds"] * NOMINAL + TIME_SET["samples"]) * scale + TIME_SET["frac"]
+             + (count - change) * (scale + TIME_SET["rate"]))
+    return total // (NOMINAL * scale), total % (NOMINAL * scale)
+
+
+class Script:
+    """Register and memory steps for the testbench, one per line."""
+
+    def __init__(self):
+        self.lines = []
+
+    def write(self, address, data):
+        self.lines.append(f"W {address:04x} {data & 0xFFFFFFFF:08x}")
+
+    def check(self, address, data, mask=0xFFFFFFFF):
+        self.lines.append(f"R {address:04x} {data & 0xFFFFFFFF:08x} {mask:08x}")
+
+    def poll(self, address, data, mask, cycles):
+        self.lines.append(f"Q {address:04x} {data & 0xFFFFFFFF:08x} {mask:08x} {cycles}")
+
+    def poke(self, address, beat):
+        self.lines.append(f"M {address:010x} {beat:032x}")
+
+    def comment(self, text):
+        self.lines.append(f"# {text}")
+
+    def save(self, path):
+        with open(path, "w") as handle:
+            handle.write("\n".join(self.lines) + "\n")
+
+
+def loop_config(band, spec, milliseconds=1):
+    """PLL and DLL with 1-ms integrations, no FLL."""
+    rate = TRACK_RATE[band]
+    fields = coefficients(spec.pll_bw, 0.0, spec.dll_bw, milliseconds * 1e-3, rate, 0.4)
+    return LoopChannelConfig(int_len=milliseconds, cn0_offset=7680, **fields)
+
+
+def pn_seed(channel):
+    return (0x2A5F3 * (channel + 1)) & 0x7FFFFF or 1
+
+
+PRED_RING_BASE = 0x02_0000_0000
+
+
+def prediction_ring(script, target, segments):
+    """The target's prediction ring, holding the segments from entry 0."""
+    base = PRED_RING_BASE + 0x10000 * target
+    ring = 0x1000 + 32 * target
+    script.comment(f"prediction ring of target {target}")
+    for number, segment in enumerate(segments):
+        word = segment.pack()
+        script.poke(base + 32 * number, word & ((1 << 128) - 1))
+        script.poke(base + 32 * number + 16, word >> 128)
+    script.write(ring + 0x00, base)
+    script.write(ring + 0x04, base >> 32)
+    script.write(ring + 0x08, 16)
+    script.write(ring + 0x10, len(segments))
+    script.write(ring + 0x14, 1)
+
+
+def start_script(folder, start_block):
+    """Staging words, loop settings and START of every channel of the scenario."""
+    spec = ScenarioSpec.load(os.path.join(folder, "scenario.json"))
+    scenario = Scenario(spec)
+    script = Script()
+    change = time_set_count(start_block)
+    script.comment(f"time set at count {change}")
+    script.write(0x0140, change)
+    script.write(0x0144, change >> 32)
+    script.write(0x0148, TIME_SET["seconds"])
+    script.write(0x014C, TIME_SET["frac"])
+    script.write(0x0150, TIME_SET["samples"])
+    script.write(0x0154, TIME_SET["rate"])
+    script.write(0x0158, 1)
+    script.check(0x0104, 0x4, 0xC)
+    for index, item in enumerate(spec.satellites):
+        channel = item.channel
+        band = item.band
+        block = start_block if band == BAND_L1 else 2 * start_block
+        target, schedule = scenario.start_schedule(index, block, 1, pn_seed(channel))
+        state = schedule.state
+        segments = scenario.segments(index, block)
+        if segments:
+            prediction_ring(script, channel, segments)
+        loop_base = 0x6000 + 64 * channel
+        config = loop_config(band, spec)
+        script.comment(f"channel {channel}")
+        script.write(loop_base + 0x00, config.int_len | (config.sym_len << 8))
+        script.write(loop_base + 0x04, 0)
+        script.write(loop_base + 0x08, config.cn0_offset)
+        for offset, name in zip(range(0x10, 0x2C, 4), ("pp", "pi", "pr", "ff", "fr", "dp", "di")):
+            script.write(loop_base + offset, getattr(config, "k_" + name))
+        script.write(loop_base + 0x2C, config.s_pp | (config.s_pi << 8) | (config.s_pr << 16))
+        script.write(loop_base + 0x30, config.s_ff | (config.s_fr << 8) | (config.s_dp << 16) | (config.s_di << 24))
+
+        base = 0x4000 + 128 * channel
+        words = [state.phase, state.phase >> 32, state.phase >> 64, state.freq_p, state.freq_p >> 32,
+                 state.freq_o, state.freq_o >> 32, state.rate_p, state.rate_p >> 32, state.rate_o,
+                 state.rate_o >> 32, state.jerk, state.code_seg, state.code_dll, state.period,
+                 state.chip, state.frac, state.frac >> 32, state.sec_index, state.pn]
+        for number, word in enumerate(words):
+            script.write(base + 0x10 + 4 * number, word)
+        script.write(base + 0x04, block)
+        script.write(base + 0x08, MODE_PLL)
+        script.write(base + 0x00, 1)
+        script.check(base + 0x60, 0x5, 0xFF)
+    script.save(os.path.join(folder, "start.txt"))
+    return 0
+
+
+def expected_records(folder, start_block, last_count, invalid_counts=()):
+    """Run the model over the scenario and return the expected records by epoch."""
+    spec = ScenarioSpec.load(os.path.join(folder, "scenario.json"))
+    scenario = Scenario(spec)
+    tracked = []
+    for index, item in enumerate(spec.satellites):
+        band = item.band
+        block = start_block if band == BAND_L1 else 2 * start_block
+        target, schedule = scenario.start_schedule(index, block, 1, pn_seed(item.channel))
+        schedule.segments = scenario.segments(index, block)
+        config = loop_config(band, spec)
+        loop = LoopChannel(item.channel, config, LoopGlobals(), MODE_PLL, 1)
+        tracked.append(TrackedChannel(item.channel, target, schedule, SPACING[band], loop))
+
+    expected = {}
+    epoch = 0
+    while spec.epoch_start + epoch * spec.epoch_period < last_count:
+        expected[epoch] = Expected(epoch=epoch, count=spec.epoch_start + epoch * spec.epoch_period)
+        epoch += 1
+    for band in scenario.bands():
+        members = [channel for channel in tracked if channel.target.band == band]
+        if not members:
+            continue
+        scale = 2 if band == BAND_L1 else 1
+        first_block = min(channel.schedule.start_block for channel in members)
+        last_block = (last_count // scale) // BLOCK
+        epochs = scenario.epochs(band, first_block, last_block)
+        for block in range(first_block, last_block):
+            samples_i, samples_q = scenario.tracking_block(band, block)
+            valid = scenario.block_valid(band, block)
+            scale_first = scale * BLOCK * block
+            for lo, hi in invalid_counts:
+                if lo < scale_first + scale * BLOCK and hi >= scale_first:
+                    valid = False
+            for channel in members:
+                channel.process(block, samples_i, samples_q, valid, epochs.get(block, ()))
+        for channel in members:
+            statuses = channel.loop.statuses
+            for snap in channel.snapshots:
+                block = snap.index >> 10
+                count = spec.epoch_start + snap.epoch * spec.epoch_period
+                item = expected.setdefault(snap.epoch, Expected(epoch=snap.epoch, count=count))
+                item.entries[channel.channel_id] = Entry.from_snapshot(snap)
+                earlier = [status for status in statuses if status.block < block]
+                choices = [earlier[-1].word() if earlier else 0]
+                choices += [status.word() for status in statuses if status.block == block]
+                item.status_choices[channel.channel_id] = choices
+    return spec, scenario, tracked, expected
+
+
+def code_bias(spec, scenario, records, channels):
+    """Mean and spread of the code-phase error against the truth after the first 20 epochs."""
+    result = {}
+    for index, item in enumerate(spec.satellites):
+        errors = []
+        length = scenario.satellites[index].length
+        for record in records:
+            entry = record.entries[item.channel] if item.channel < channels else None
+            if entry is None or not entry.flags & 1:
+                continue
+            measured = entry.period * length + entry.chip + entry.code_frac / 2 ** 32
+            truth = scenario.satellites[index].chips(float(record.count))
+            errors.append(((measured - truth + length / 2) % length) - length / 2)
+        if errors:
+            settled = errors[20:] if len(errors) > 40 else errors
+            result[item.channel] = (float(np.mean(settled)), float(np.std(settled)), len(settled))
+    return result
+
+
+def header_check(start_block, first_epoch):
+    """Receiver time and flags of a record's header."""
+
+    def check(record, item):
+        cases = []
+        value = receiver_time(item.count, start_block)
+        flags = 0 if value is None else 1
+        mask = 7
+        if record.epoch == first_epoch:
+            flags |= 2
+            mask = 3
+        if (record.flags & mask) != flags:
+            cases.append((record.epoch, "header flags", hex(flags), hex(record.flags)))
+        if value is not None and (record.seconds, record.subsecond) != value:
+            cases.append((record.epoch, "receiver time", f"{value[0]} s + {value[1]:#x}",
+                          f"{record.seconds} s + {record.subsecond:#x}"))
+        return cases
+
+    return check
+
+
+def check_records(folder, start_block, records_path, last_count, bias_limit=None, invalid_counts=(),
+                  allow_missing=None, first_count=0, first_epoch=0):
+    """Compare the saved records with the model.
+
+    invalid_counts are count ranges where samples may have been lost, so their
+    blocks are invalid. Epochs in allow_missing (first, last) may have no
+    record, and records before first_count are not checked.
+    """
+    spec, scenario, tracked, expected = expected_records(folder, start_block, last_count, invalid_counts)
+    channels = CHANNELS[spec.build]
+    records = [record for record in read_records(records_path, channels)
+               if first_count <= record.count < last_count]
+    cases = compare(records, list(expected.values()), channels, header_check(start_block, first_epoch))
+    wanted = sorted(epoch for epoch, item in expected.items() if item.entries)
+    got = sorted(record.epoch for record in records)
+    missing = [epoch for epoch in wanted if epoch not in got
+               and not (allow_missing and allow_missing[0] <= epoch <= allow_missing[1])
+               and expected[epoch].count >= first_count]
+    for epoch in missing:
+        cases.append((epoch, "record", "written", "missing"))
+    for channel, (bias, spread, samples) in sorted(code_bias(spec, scenario, records, channels).items()):
+        print(f"check: channel {channel} code bias {bias:+.5f} chip, spread {spread:.5f} chip, "
+              f"over {samples} epochs")
+        if bias_limit is not None and abs(bias) >= bias_limit:
+            cases.append((-1, f"channel {channel} code bias", f"under {bias_limit} chip", f"{bias:+.5f}"))
+    report = os.path.join(folder, "check.txt")
+    with open(report, "w") as handle:
+        handle.write(f"{len(records)} records, {len(wanted)} epochs with channels expected\n")
+        for epoch, name, mine, theirs in cases:
+            handle.write(f"epoch {epoch} {name}: expected {mine}, seen {theirs}\n")
+    print(f"check: {len(records)} records, {len(cases)} differences (details in {report})")
+    for epoch, name, mine, theirs in cases[:20]:
+        print(f"  epoch {epoch} {name}: expected {mine}, seen {theirs}")
+    if not records:
+        print("check: no records were written")
+        return 1
+    return 1 if cases else 0

@@ -1,0 +1,125 @@
+"""Block-by-block tracking of channels with the loop closed, as the lanes run them."""
+import numpy as np
+
+from .defs import DEFS
+from .lane import ACC_W, NUM_TAPS, Dump, flag, wrap_signed
+from .nco import BLOCK, COS_TABLE, REPLICA_ONE, SIN_TABLE, Channel
+
+
+class TrackedChannel:
+    """One channel in a lane: NCOs, taps, dumps, snapshots and its loop."""
+
+    def __init__(self, channel_id, target, schedule, spacing, loop=None):
+        self.channel_id = channel_id
+        self.target = target
+        self.schedule = schedule
+        self.spacing = spacing
+        self.loop = loop
+        self.nco = Channel(target, schedule)
+        self.nco.begin()
+        self.nco.extend()
+        self.start = BLOCK * schedule.start_block
+        self.open = np.zeros((NUM_TAPS, 2), dtype=object)
+        self.opened = self.start
+        self.open_invalid = False
+        self.first_dump = True
+        self.dumps = []
+        self.snapshots = []
+
+    def process(self, block, samples_i, samples_q, valid=True, epochs=()):
+        """Run block's 1024 tracking samples; epochs are (number, tracking index) in the block."""
+        near, far = self.spacing
+        first = BLOCK * block
+        if first + BLOCK <= self.start:
+            return
+        while self.nco.next_block <= block + 1:
+            self.nco.extend()
+        lo = max(first, self.start)
+        last = first + BLOCK
+        carrier, replica, noise, epoch = self.nco.streams(lo - far, last + far)
+        count = last - lo
+        inner = slice(far, far + count)
+        index = carrier[inner]
+        samples_i = np.asarray(samples_i[lo - first:], dtype=np.int64)
+        samples_q = np.asarray(samples_q[lo - first:], dtype=np.int64)
+        wiped_i = samples_i * COS_TABLE[index] + samples_q * SIN_TABLE[index]
+        wiped_q = samples_q * COS_TABLE[index] - samples_i * SIN_TABLE[index]
+        taps = (replica[far + far:far + far + count], replica[far + near:far + near + count],
+                replica[far:far + count], replica[far - near:far - near + count], replica[0:count],
+                REPLICA_ONE * (1 - 2 * noise[inner]))
+        products = np.empty((NUM_TAPS, 2, count), dtype=np.int64)
+        for tap, values in enumerate(taps):
+            products[tap, 0] = wiped_i * values
+            products[tap, 1] = wiped_q * values
+
+        # snapshots use the state before the block's dumps change anything
+        for number, sample in epochs:
+            if sample >= self.start:
+                self.snapshot(number, sample, valid)
+
+        position = 0
+        for epoch_sample in (np.nonzero(epoch[inner])[0] + lo):
+            epoch_sample = int(epoch_sample)
+            if epoch_sample <= self.start:
+                continue
+            end = epoch_sample - lo
+            if end > position and not valid:
+                self.open_invalid = True
+            self.open += products[:, :, position:end].sum(axis=2).astype(object)
+            self.close(epoch_sample)
+            position = end
+            self.open_invalid = False
+        if position < count and not valid:
+            self.open_invalid = True
+        self.open += products[:, :, position:].sum(axis=2).astype(object)
+        self.nco.forget(first - 64)
+
+    def close(self, epoch_sample):
+        state, _ = self.nco.state_at(epoch_sample - 1)
+        sign, sec_bit = self.target.sec_chip(state.sec_index)
+        flags = 0
+        if self.first_dump:
+            flags |= flag("PARTIAL")
+        if self.open_invalid:
+            flags |= flag("INVALID")
+        if sec_bit:
+            flags |= flag("SEC_CHIP")
+        if self.target.band:
+            flags |= flag("BAND")
+        sums = [(int(wrap_signed(sign * int(self.open[tap, 0]), ACC_W)),
+                 int(wrap_signed(sign * int(self.open[tap, 1]), ACC_W))) for tap in range(NUM_TAPS)]
+        dump = Dump(channel=self.channel_id, run=self.schedule.run, period=state.period,
+                    index=epoch_sample, sums=sums, flags=flags)
+        self.dumps.append(dump)
+        self.first_dump = False
+        self.open[:] = 0
+        if self.loop is not None:
+            correction = self.loop.dump(dump)
+            if correction is not None:
+                self.nco.add_correction(correction)
+
+    def snapshot(self, number, sample, valid):
+        flags = 1 << DEFS["SFLAG_VALID"]
+        if not valid:
+            flags |= 1 << DEFS["SFLAG_INVALID_BLOCK"]
+        count = 2 * sample if self.target.band == 0 else sample
+        snap = self.nco.snapshot(self.channel_id, number, count, flags)
+        self.snapshots.append(snap)
+
+
+def run_channels(channels, stream_of_band, first_block, last_block, epochs_of_band, invalid_of_band):
+    """Run every channel over blocks first_block..last_block-1.
+
+    stream_of_band(band, block) returns the block's tracking I and Q arrays.
+    epochs_of_band[band] maps a block to its (number, tracking index) list.
+    """
+    for block in range(first_block, last_block):
+        for band in (0, 1):
+            members = [channel for channel in channels if channel.target.band == band]
+            if not members:
+                continue
+            samples_i, samples_q = stream_of_band(band, block)
+            valid = block not in invalid_of_band[band]
+            epochs = epochs_of_band[band].get(block, ())
+            for channel in members:
+                channel.process(block, samples_i, samples_q, valid, epochs)

@@ -1,0 +1,21 @@
++define+CPG_L1L5
++incdir+../../rtl
+-F ../../rtl/cpg_l1l5.f
+../checkers/cpg_acq_chk.sv
+../checkers/cpg_axi_chk.sv
+../checkers/cpg_axil_chk.sv
+../checkers/cpg_bus_chk.sv
+../checkers/cpg_chan_chk.sv
+../checkers/cpg_corr_chk.sv
+../checkers/cpg_fe_chk.sv
+../checkers/cpg_fifo_async_chk.sv
+../checkers/cpg_fifo_sync_chk.sv
+../checkers/cpg_gen_chk.sv
+../checkers/cpg_loop_chk.sv
+../checkers/cpg_meas_chk.sv
+../checkers/cpg_pred_chk.sv
+../checkers/cpg_time_chk.sv
+cpg_tb_axil_master.sv
+cpg_tb_axi_mem.sv
+cpg_tb_band.sv
+tb_top.sv

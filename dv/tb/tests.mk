@@ -1,0 +1,179 @@
+# Top-level tests, both builds
+
+TESTS += model_selftest
+model_selftest_FILES := dv/tb/files_model.f
+model_selftest_TOP := tb_model
+model_selftest_SEED := 1
+
+TESTS += top_smoke_l1
+top_smoke_l1_FILES := dv/tb/files_l1.f
+top_smoke_l1_TOP := tb_top
+top_smoke_l1_ARGS := +test=smoke +reset_sync_edges=2 --two-state=random:11 --two-state-module cpg_top_l1
+top_smoke_l1_SEED := 1
+
+TESTS += top_smoke_l1l5
+top_smoke_l1l5_FILES := dv/tb/files_l1l5.f
+top_smoke_l1l5_TOP := tb_top
+top_smoke_l1l5_ARGS := +test=smoke +reset_sync_edges=2 --two-state=random:12 --two-state-module cpg_top_l1l5
+top_smoke_l1l5_SEED := 2
+
+TESTS += top_resets_l1
+top_resets_l1_FILES := dv/tb/files_l1.f
+top_resets_l1_TOP := tb_top
+top_resets_l1_ARGS := +test=resets +reset_sync_edges=2 +rounds=4 --two-state=random:13 --two-state-module cpg_top_l1
+top_resets_l1_SEED := 4
+
+TESTS += top_resets_l1l5
+top_resets_l1l5_FILES := dv/tb/files_l1l5.f
+top_resets_l1l5_TOP := tb_top
+top_resets_l1l5_ARGS := +test=resets +reset_sync_edges=2 +rounds=4 --two-state=random:14 --two-state-module cpg_top_l1l5
+top_resets_l1l5_SEED := 5
+
+# Tracking, records and error cases
+
+TESTS += top_track_one_l1
+top_track_one_l1_FILES := dv/tb/files_l1.f
+top_track_one_l1_TOP := tb_top
+top_track_one_l1_ARGS := +test=track_one +reset_sync_edges=2 +end_count=150000 +max_cycles=4000000
+top_track_one_l1_SEED := 21
+
+TESTS += top_track_one_l1l5
+top_track_one_l1l5_FILES := dv/tb/files_l1l5.f
+top_track_one_l1l5_TOP := tb_top
+top_track_one_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +end_count=150000 +max_cycles=4000000
+top_track_one_l1l5_SEED := 22
+
+TESTS += top_track_all_l1
+top_track_all_l1_FILES := dv/tb/files_l1.f
+top_track_all_l1_TOP := tb_top
+top_track_all_l1_ARGS := +test=track_all +reset_sync_edges=2 +end_count=118000 +max_cycles=4000000
+top_track_all_l1_SEED := 23
+
+TESTS += top_track_all_l1l5
+top_track_all_l1l5_FILES := dv/tb/files_l1l5.f
+top_track_all_l1l5_TOP := tb_top
+top_track_all_l1l5_ARGS := +test=track_all +reset_sync_edges=2 +end_count=118000 +max_cycles=4000000
+top_track_all_l1l5_SEED := 24
+
+TESTS += top_track_backpressure_l1
+top_track_backpressure_l1_FILES := dv/tb/files_l1.f
+top_track_backpressure_l1_TOP := tb_top
+top_track_backpressure_l1_ARGS := +test=track_one +reset_sync_edges=2 +backpressure +end_count=150000 +max_cycles=4000000
+top_track_backpressure_l1_SEED := 25
+
+TESTS += top_track_backpressure_l1l5
+top_track_backpressure_l1l5_FILES := dv/tb/files_l1l5.f
+top_track_backpressure_l1l5_TOP := tb_top
+top_track_backpressure_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +backpressure +end_count=150000 +max_cycles=4000000
+top_track_backpressure_l1l5_SEED := 26
+
+TESTS += top_fifo_overflow_l1
+top_fifo_overflow_l1_FILES := dv/tb/files_l1.f
+top_fifo_overflow_l1_TOP := tb_top
+top_fifo_overflow_l1_ARGS := +test=track_one +reset_sync_edges=2 +fifo_overflow +scenario_ms=5 +end_count=190000 +max_cycles=5000000
+top_fifo_overflow_l1_SEED := 27
+
+TESTS += top_fifo_overflow_l1l5
+top_fifo_overflow_l1l5_FILES := dv/tb/files_l1l5.f
+top_fifo_overflow_l1l5_TOP := tb_top
+top_fifo_overflow_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +fifo_overflow +scenario_ms=5 +end_count=190000 +max_cycles=5000000
+top_fifo_overflow_l1l5_SEED := 28
+
+TESTS += top_ring_full_l1
+top_ring_full_l1_FILES := dv/tb/files_l1.f
+top_ring_full_l1_TOP := tb_top
+top_ring_full_l1_ARGS := +test=track_one +reset_sync_edges=2 +ring_full +ring_size=3 +scenario_ms=9 +end_count=350000 +max_cycles=9000000
+top_ring_full_l1_SEED := 29
+
+TESTS += top_ring_full_l1l5
+top_ring_full_l1l5_FILES := dv/tb/files_l1l5.f
+top_ring_full_l1l5_TOP := tb_top
+top_ring_full_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +ring_full +ring_size=3 +scenario_ms=9 +end_count=350000 +max_cycles=9000000
+top_ring_full_l1l5_SEED := 30
+
+TESTS += top_ring_error_l1
+top_ring_error_l1_FILES := dv/tb/files_l1.f
+top_ring_error_l1_TOP := tb_top
+top_ring_error_l1_ARGS := +test=track_one +reset_sync_edges=2 +ring_error +scenario_ms=7 +end_count=270000 +max_cycles=7000000
+top_ring_error_l1_SEED := 31
+
+TESTS += top_ring_error_l1l5
+top_ring_error_l1l5_FILES := dv/tb/files_l1l5.f
+top_ring_error_l1l5_TOP := tb_top
+top_ring_error_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +ring_error +scenario_ms=7 +end_count=270000 +max_cycles=7000000
+top_ring_error_l1l5_SEED := 32
+
+TESTS += top_reset_dma_l1
+top_reset_dma_l1_FILES := dv/tb/files_l1.f
+top_reset_dma_l1_TOP := tb_top
+top_reset_dma_l1_ARGS := +test=track_one +reset_sync_edges=2 +reset_dma +scenario_ms=7 +end_count=270000 +max_cycles=7000000
+top_reset_dma_l1_SEED := 33
+
+TESTS += top_reset_dma_l1l5
+top_reset_dma_l1l5_FILES := dv/tb/files_l1l5.f
+top_reset_dma_l1l5_TOP := tb_top
+top_reset_dma_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +reset_dma +scenario_ms=7 +end_count=270000 +max_cycles=7000000
+top_reset_dma_l1l5_SEED := 34
+
+TESTS += top_segment_l1
+top_segment_l1_FILES := dv/tb/files_l1.f
+top_segment_l1_TOP := tb_top
+top_segment_l1_ARGS := +test=segment +reset_sync_edges=2 +end_count=270000 +max_cycles=7000000
+top_segment_l1_SEED := 35
+
+TESTS += top_segment_l1l5
+top_segment_l1l5_FILES := dv/tb/files_l1l5.f
+top_segment_l1l5_TOP := tb_top
+top_segment_l1l5_ARGS := +test=segment +reset_sync_edges=2 +end_count=270000 +max_cycles=7000000
+top_segment_l1l5_SEED := 36
+
+TESTS += top_reset_read_l1
+top_reset_read_l1_FILES := dv/tb/files_l1.f
+top_reset_read_l1_TOP := tb_top
+top_reset_read_l1_ARGS := +test=segment +reset_sync_edges=2 +reset_read +end_count=270000 +max_cycles=7000000
+top_reset_read_l1_SEED := 37
+
+TESTS += top_reset_read_l1l5
+top_reset_read_l1l5_FILES := dv/tb/files_l1l5.f
+top_reset_read_l1l5_TOP := tb_top
+top_reset_read_l1l5_ARGS := +test=segment +reset_sync_edges=2 +reset_read +end_count=270000 +max_cycles=7000000
+top_reset_read_l1l5_SEED := 38
+
+# The 200-ms code-bias runs take far longer than CI allows and run through
+# their own target.
+BIAS_TESTS := top_bias_l1 top_bias_l1l5
+top_bias_l1_FILES := dv/tb/files_l1.f
+top_bias_l1_TOP := tb_top
+top_bias_l1_ARGS := +test=bias +reset_sync_edges=2 +bias +end_count=8300000 +max_cycles=80000000
+top_bias_l1_SEED := 41
+top_bias_l1_TIMEOUT := 36000
+
+top_bias_l1l5_FILES := dv/tb/files_l1l5.f
+top_bias_l1l5_TOP := tb_top
+top_bias_l1l5_ARGS := +test=bias +reset_sync_edges=2 +bias +end_count=8300000 +max_cycles=80000000
+top_bias_l1l5_SEED := 42
+top_bias_l1l5_TIMEOUT := 36000
+
+.PHONY: test-bias
+test-bias:
+	$(shell mkdir -p build/test)$(file >build/test/bias.tsv,$(foreach t,$(BIAS_TESTS),$(call test_row,$(t))$(newline)))
+	@$(PYTHON) scripts/run_tests.py --manifest build/test/bias.tsv --jobs $(JOBS) --out build/test
+
+# The Verilator build of the whole design takes longer than CI allows, so the
+# top level runs under Verilator through its own target.
+VERILATOR_TESTS := top_smoke_l1_verilator top_smoke_l1l5_verilator
+top_smoke_l1_verilator_FILES := dv/tb/files_l1.f
+top_smoke_l1_verilator_TOP := tb_top
+top_smoke_l1_verilator_ARGS := +test=smoke +reset_sync_edges=2
+top_smoke_l1_verilator_SEED := 3
+top_smoke_l1_verilator_SIM := verilator
+top_smoke_l1l5_verilator_FILES := dv/tb/files_l1l5.f
+top_smoke_l1l5_verilator_TOP := tb_top
+top_smoke_l1l5_verilator_ARGS := +test=smoke +reset_sync_edges=2
+top_smoke_l1l5_verilator_SEED := 4
+top_smoke_l1l5_verilator_SIM := verilator
+
+.PHONY: test-verilator
+test-verilator:
+	$(shell mkdir -p build/test)$(file >build/test/verilator.tsv,$(foreach t,$(VERILATOR_TESTS),$(call test_row,$(t))$(newline)))
+	@$(PYTHON) scripts/run_tests.py --manifest build/test/verilator.tsv --jobs $(JOBS) --out build/test
