@@ -818,6 +818,17 @@ def scenario(name, seed):
         case.stall = [(44 * BLOCK, 50 * BLOCK)]
         case.expect_overrun = True
 
+    elif name == "l5_overrun":
+        # an overrun on the second L5 lane, so its counter and interrupt are seen
+        case.blocks = 16
+        case.sample_cycles = 6
+        case.lanes = [3]
+        for ch in range(30, 34):
+            case.add_target(ch, code_len=1023, g_nom=(1023 << 40) // 2300)
+            case.start(ch, 40, 41, 1, 1, base_state(rng))
+        case.stall = [(44 * BLOCK, 47 * BLOCK)]
+        case.expect_overrun = True
+
     elif name == "budget":
         # every channel of both L1 lanes at the nominal sample rate
         case.blocks = 7
@@ -887,7 +898,7 @@ def scenario(name, seed):
 
 
 SCENARIOS = ["basic", "epoch_edges", "doppler_zero", "seg_code_meas", "corr_k2", "stale_corr",
-             "late", "overrun", "budget", "time_break", "l5_basic", "l5_budget", "random_1",
+             "late", "overrun", "l5_overrun", "budget", "time_break", "l5_basic", "l5_budget", "random_1",
              "random_2", "random_3", "l5_random_4", "l5_random_5"]
 
 

@@ -203,3 +203,9 @@ corr_model_invalid_block_FILES := dv/unit/corr/files.f
 corr_model_invalid_block_TOP := tb_corr
 corr_model_invalid_block_ARGS := +model_case=invalid_block +root=$(abspath .)
 corr_model_invalid_block_SEED := 30
+
+TESTS += corr_l5_overrun
+corr_l5_overrun_FILES := dv/unit/corr/files.f
+corr_l5_overrun_TOP := tb_corr_l5
+corr_l5_overrun_ARGS := +case=$(abspath dv/tests/cases/corr_l5_overrun.case)
+corr_l5_overrun_SEED := 31
