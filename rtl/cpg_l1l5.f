@@ -7,6 +7,8 @@ cpg_acqmf_mul.v
 cpg_acqmf_nco.v
 cpg_acqmf_slot.v
 cpg_acqpost.v
+cpg_acqpost_cells.v
+cpg_acqpost_scan.v
 cpg_acqpost_slot.v
 cpg_acqpost_twiddle.v
 cpg_bus.v
@@ -16,6 +18,10 @@ cpg_bus_rd.v
 cpg_bus_ring.v
 cpg_bus_wr.v
 cpg_chan.v
+cpg_chan_ff.v
+cpg_chan_ff_acc.v
+cpg_chan_ff_rate.v
+cpg_chan_ff_seg.v
 cpg_chan_mbox.v
 cpg_chan_state.v
 cpg_clock_gate.v

@@ -1,0 +1,36 @@
+# Acquisition unit tests (cpg_acqmf and cpg_acqpost through cpg_acq)
+
+ACQ_FILES := dv/unit/acq/files.f
+ACQ_CASES := $(abspath dv/tests/cases)
+
+define acq_test
+TESTS += $(1)
+$(1)_FILES := $$(ACQ_FILES)
+$(1)_TOP := $(2)
+$(1)_ARGS := $(3)
+$(1)_SEED := $(4)
+$(1)_TIMEOUT := $(5)
+$(1)_SIM := $(6)
+endef
+
+# statistic against the floating-point detector, record against the bit-exact model
+$(eval $(call acq_test,acq_l1_basic,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_basic.case,1,300,))
+$(eval $(call acq_test,acq_l1_rate,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_rate.case,2,900,))
+$(eval $(call acq_test,acq_l1_long,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_long.case,3,900,))
+$(eval $(call acq_test,acq_l1_boc,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_boc.case,4,300,))
+$(eval $(call acq_test,acq_l1_assist_shift,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_assist_shift.case,5,600,))
+$(eval $(call acq_test,acq_l5_basic,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_l5_basic.case,6,900,))
+$(eval $(call acq_test,acq_l5_rate,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_l5_rate.case,7,900,))
+
+# directed checks
+$(eval $(call acq_test,acq_mf_load,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_mix_l5.case +case1=$(ACQ_CASES)/acq_mix_l1.case,8,900,))
+$(eval $(call acq_test,acq_late,tb_acq,+test=late +case0=$(ACQ_CASES)/acq_l1_basic.case,9,300,))
+$(eval $(call acq_test,acq_abort,tb_acq,+test=abort +case0=$(ACQ_CASES)/acq_l1_basic.case,10,300,))
+$(eval $(call acq_test,acq_saturate,tb_acq,+test=saturate +case0=$(ACQ_CASES)/acq_l1_strong.case,11,300,))
+$(eval $(call acq_test,acq_evict,tb_acq,+test=evict +case0=$(ACQ_CASES)/acq_l1_strong.case,12,600,))
+$(eval $(call acq_test,acq_gap,tb_acq,+test=gap +case0=$(ACQ_CASES)/acq_l1_basic.case,13,300,))
+$(eval $(call acq_test,acq_break,tb_acq,+test=break +case0=$(ACQ_CASES)/acq_l1_basic.case,15,300,))
+$(eval $(call acq_test,acq_underrun,tb_acq,+test=underrun +case0=$(ACQ_CASES)/acq_l1_long.case,16,600,))
+
+# the same testbench under Verilator, for coverage
+$(eval $(call acq_test,acq_l1_basic_verilator,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_basic.case,14,600,verilator))
