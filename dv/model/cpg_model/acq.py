@@ -168,8 +168,8 @@ class Search:
     def drift(self, block):
         u, rho = self.steps()
         k_aid = self.target.k_aid
-        rate_drift = (rho * k_aid) >> 55
-        freq_drift = (u * k_aid) >> 55
+        rate_drift = (rho * k_aid) >> 53
+        freq_drift = (u * k_aid) >> 53
         n = self.config.coherent
         middle = block * n + n // 2
         bins = np.arange(BINS, dtype=object) - 8

@@ -217,7 +217,7 @@ def case_epoch_block_edges():
     case.satellite.rate = 0.0
     target = case.target
     wanted = round(target.length * ONE_CHIP / (second_epoch - first_epoch))
-    aided = (state.freq * target.k_aid) >> 64
+    aided = (state.freq * target.k_aid) >> 62
     state.code_seg = signed(wanted - target.g_nom - aided, 32)
     place_epoch(case, first_epoch)
     add_epochs(case, 2 * BLOCK * (start + 3) + 2 * 100, 2)
