@@ -210,7 +210,21 @@ module cpg_core #(
   wire [                NCH-1:0] chan_enable;
   wire [     `CPG_NUM_SLOTS-1:0] slot_enable;
 
-  assign target_enable = {slot_enable, chan_enable};
+  // Targets are the build's channels followed by the two slots, so the slots
+  // sit right after channel 23 in the L1 build.
+  generate
+    if (L5_EN) begin : g_target_enable_l1l5
+      assign target_enable = {slot_enable, chan_enable};
+    end else begin : g_target_enable_l1
+      wire unused_l5_enable = ^chan_enable[NCH-1:`CPG_NUM_L1_CH];
+
+      assign target_enable = {
+        {(NT - `CPG_NUM_L1_CH - `CPG_NUM_SLOTS) {1'b0}},
+        slot_enable,
+        chan_enable[`CPG_NUM_L1_CH-1:0]
+      };
+    end
+  endgenerate
 
   // target configuration lookups (lanes, slots, handover)
   wire [                      NTC-1:0] tcfg_req_valid;
