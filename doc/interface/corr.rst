@@ -83,6 +83,11 @@ every channel running and each lookup answered in one to three cycles, a lane to
 at most 12,592 cycles for an L1 block (69.9% of 18,018) and 6,305 cycles for an
 L5 block (70.0% of 9,009).
 
+When every lookup is accepted at once and answered in the next cycle, the
+overhead depends on the lane alone. A block of N turns then takes at most
+1047N + 8 cycles in LANE_CYCLES, which is 12,572 for an L1 lane and 6,290 for an
+L5 lane with every channel running.
+
 Commands
 --------
 
@@ -299,11 +304,12 @@ Verification
 The lane testbench drives ``cpg_corr`` alone. It plays the tracking stream,
 answers every lookup from its own tables with random ready and one to three
 cycles of latency, and compares every dump, snapshot, counter and channel status
-with the expected values of a case. The cases come from two independent
-implementations of these rules and of the NCO rules: the project's reference
-model, whose lane cases follow one channel from its START, and a smaller case
-writer kept with the testbench, whose cases run several channels of a lane at
-once.
+with the expected values of a case. It also counts the interrupt pulses and
+checks that each counter is known and agrees with them. The cases come from two
+independent implementations of these rules and of the NCO rules: the project's
+reference model, whose lane cases follow one channel from its START, and a
+smaller case writer kept with the testbench, whose cases run several channels of
+a lane at once.
 
 Together they cover code epochs on the first and last sample of a block, dumps
 across turns, Doppler crossing zero in the block where the code wraps on the last
@@ -312,5 +318,6 @@ corrections applied at k + 2 exactly once, a correction of an earlier run ignore
 after a restart, late starts, corrections and segments, an invalid block, an
 overrun from a stalled dump FIFO, a time break, a reset in mid traffic, both L5
 lanes, random commands, corrections and segments on six channels, and every
-channel of a lane at the nominal sample rate. The bound checker counts the samples
-of every dump and asserts that they are exactly the samples of its code period.
+channel of a lane at the nominal sample rate, once more with single-cycle
+lookups for the overhead bound. The bound checker counts the samples of every
+dump and asserts that they are exactly the samples of its code period.

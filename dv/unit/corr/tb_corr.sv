@@ -176,6 +176,7 @@ module tb_corr;
   int                                 sample_cycles;
   int                                 lanes_used        [  $];
   int                                 budget;
+  bit                                 fast_lookups;
   int                                 break_after = -1;
   int                                 restart_block;
   int                                 restart_blocks;
@@ -501,6 +502,15 @@ module tb_corr;
   // ---------------------------------------------------------------------------
   // Lookup servers: random ready, one to three cycles of latency, in order
   // ---------------------------------------------------------------------------
+  // +fast_lookups: always ready, answered in the next cycle, so turn timing is the lane's own
+  function automatic longint latency();
+    return fast_lookups ? 1 : longint'($urandom_range(1, 3));
+  endfunction
+
+  function automatic bit take_request();
+    return fast_lookups || ($urandom_range(0, 3) != 0);
+  endfunction
+
   function automatic int lookup_block(int ch);
     return first_block + mbox_count[ch] - 1;
   endfunction
@@ -562,14 +572,14 @@ module tb_corr;
       if (mbox_req_valid[l] && mbox_req_ready[l]) begin
         ch = int'(mbox_req_channel[l*`CPG_CH_W+:`CPG_CH_W]);
         mbox_count[ch]++;
-        p.due = cycle + longint'($urandom_range(1, 3));
+        p.due = cycle + latency();
         p.data = mbox_answer(ch);
         p.present = 1'b1;
         mbox_pend[l].push_back(p);
       end
       if (ctab_req_valid[l] && ctab_req_ready[l]) begin
         ch = int'(ctab_req_channel[l*`CPG_CH_W+:`CPG_CH_W]);
-        p.due = cycle + longint'($urandom_range(1, 3));
+        p.due = cycle + latency();
         p.data = '0;
         p.data[`CPG_CORR_W-1:0] = ctab_answer(ch);
         p.present = 1'b1;
@@ -577,7 +587,7 @@ module tb_corr;
       end
       if (seg_req_valid[l] && seg_req_ready[l]) begin
         ch = int'(seg_req_target[l*`CPG_TARGET_W+:`CPG_TARGET_W]);
-        p.due = cycle + longint'($urandom_range(1, 3));
+        p.due = cycle + latency();
         p.data = '0;
         p.present = 1'b0;
         if (seg_q[ch].size() > 0 && seg_q[ch][0].vis <= lookup_block(ch)) begin
@@ -597,7 +607,7 @@ module tb_corr;
       end
       if (tcfg_req_valid[l] && tcfg_req_ready[l]) begin
         ch = int'(tcfg_req_target[l*`CPG_TARGET_W+:`CPG_TARGET_W]);
-        p.due = cycle + longint'($urandom_range(1, 3));
+        p.due = cycle + latency();
         p.data = '0;
         p.data[`CPG_TCFG_W-1:0] = tcfg[ch];
         p.present = 1'b1;
@@ -607,7 +617,7 @@ module tb_corr;
         int key;
         ch = int'(code_req_target[l*`CPG_TARGET_W+:`CPG_TARGET_W]);
         key = code_key(ch, int'(code_req_secondary[l]), int'(code_req_word[l*8+:8]));
-        p.due = cycle + longint'($urandom_range(1, 3));
+        p.due = cycle + latency();
         p.data = '0;
         if (code_mem.exists(key)) p.data[`CPG_CODE_WORD_W-1:0] = code_mem[key];
         p.present = 1'b1;
@@ -648,11 +658,11 @@ module tb_corr;
       end
 
       // ready with some backpressure
-      mbox_req_ready[l] <= ($urandom_range(0, 3) != 0);
-      ctab_req_ready[l] <= ($urandom_range(0, 3) != 0);
-      seg_req_ready[l]  <= ($urandom_range(0, 3) != 0);
-      tcfg_req_ready[l] <= ($urandom_range(0, 3) != 0);
-      code_req_ready[l] <= ($urandom_range(0, 3) != 0);
+      mbox_req_ready[l] <= take_request();
+      ctab_req_ready[l] <= take_request();
+      seg_req_ready[l]  <= take_request();
+      tcfg_req_ready[l] <= take_request();
+      code_req_ready[l] <= take_request();
     end
   end
 
@@ -780,7 +790,7 @@ module tb_corr;
   always @(posedge clk) begin
     for (int l = 0; l < NL; l++) begin
       dump_ready[l] <= !stalled();
-      snap_ready[l] <= ($urandom_range(0, 4) != 0);
+      snap_ready[l] <= fast_lookups || ($urandom_range(0, 4) != 0);
     end
   end
 
@@ -859,6 +869,44 @@ module tb_corr;
   end
 
   // ---------------------------------------------------------------------------
+  // Interrupt pulses, counted since the last reset
+  // ---------------------------------------------------------------------------
+  int irq_overrun = 0;
+  int irq_late_corr = 0;
+  int irq_seg_late = 0;
+  bit irq_unknown = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_overrun   <= 0;
+      irq_late_corr <= 0;
+      irq_seg_late  <= 0;
+    end else begin
+      if ($isunknown(irq_event) && !irq_unknown) begin
+        $error("interrupt lines unknown: %b", irq_event);
+        irq_unknown <= 1'b1;
+        errors++;
+      end
+      if (irq_event[`CPG_IRQ_LANE_OVERRUN] === 1'b1) irq_overrun <= irq_overrun + 1;
+      if (irq_event[`CPG_IRQ_LATE_CORR] === 1'b1) irq_late_corr <= irq_late_corr + 1;
+      if (irq_event[`CPG_IRQ_SEG_LATE] === 1'b1) irq_seg_late <= irq_seg_late + 1;
+    end
+  end
+
+  // One pulse can stand for events of several lanes, and never for none
+  task automatic check_counter(input string name, input [31:0] value, input int pulses,
+                               input bit exact);
+    if ($isunknown(value)) begin
+      $error("%s counter unknown: %h", name, value);
+      errors++;
+    end else if ((value != 0) != (pulses != 0) || longint'(value) < longint'(pulses) ||
+                 (exact && longint'(value) != longint'(pulses))) begin
+      $error("%s counter %0d after %0d interrupt pulses", name, value, pulses);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Cycle budget: the cycles each lane spends on a block, read after each block
   // ---------------------------------------------------------------------------
   task automatic watch_budget();
@@ -905,6 +953,7 @@ module tb_corr;
       $display("RESULT: FAIL");
       $finish;
     end
+    fast_lookups = $test$plusargs("fast_lookups");
     $display("case %s: blocks %0d to %0d", case_name, first_block, last_block);
 
     repeat (5) @(posedge clk);
@@ -1013,20 +1062,23 @@ module tb_corr;
 
     // counters
     reg_read(`CPG_REGION_CORR + 16'h00, value, 1'b0);
-    if ((expect_overrun != 0) ? (value == 0) : (value != 0)) begin
+    if ((expect_overrun != 0) ? (value === 0) : (value !== 0)) begin
       $error("overrun counter %0d", value);
       errors++;
     end
+    check_counter("overrun", value, irq_overrun, lanes_used.size() == 1);
     if (expect_overrun != 0 && overrun_dumps == 0) begin
       $error("no dump flagged with the overrun");
       errors++;
     end
     reg_read(`CPG_REGION_CORR + 16'h04, value, 1'b0);
+    check_counter("late correction", value, irq_late_corr, 1'b0);
     if (int'(value) != count_late_corr) begin
       $error("late correction counter %0d, expected %0d", value, count_late_corr);
       errors++;
     end
     reg_read(`CPG_REGION_CORR + 16'h08, value, 1'b0);
+    check_counter("late segment", value, irq_seg_late, 1'b0);
     if (int'(value) != count_seg_late) begin
       $error("late segment counter %0d, expected %0d", value, count_seg_late);
       errors++;
@@ -1067,6 +1119,10 @@ module tb_corr;
                  load);
         if (load > 72.5) begin
           $error("lane %0d over the cycle budget", l);
+          errors++;
+        end
+        if (fast_lookups && max_cycles_seen[l] > 1047 * ((l < 2) ? 12 : 6) + 8) begin
+          $error("lane %0d over the turn overhead with single-cycle lookups", l);
           errors++;
         end
       end

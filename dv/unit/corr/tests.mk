@@ -209,3 +209,17 @@ corr_l5_overrun_FILES := dv/unit/corr/files.f
 corr_l5_overrun_TOP := tb_corr_l5
 corr_l5_overrun_ARGS := +case=$(abspath dv/tests/cases/corr_l5_overrun.case)
 corr_l5_overrun_SEED := 31
+
+# Turn overhead with every lookup answered in the next cycle
+
+TESTS += corr_budget_fast
+corr_budget_fast_FILES := dv/unit/corr/files.f
+corr_budget_fast_TOP := tb_corr
+corr_budget_fast_ARGS := +fast_lookups +case=$(abspath dv/tests/cases/corr_budget.case)
+corr_budget_fast_SEED := 32
+
+TESTS += corr_l5_budget_fast
+corr_l5_budget_fast_FILES := dv/unit/corr/files.f
+corr_l5_budget_fast_TOP := tb_corr_l5
+corr_l5_budget_fast_ARGS := +fast_lookups +case=$(abspath dv/tests/cases/corr_l5_budget.case)
+corr_l5_budget_fast_SEED := 33
