@@ -342,6 +342,30 @@ def draw(options):
 
 # Running
 
+def equivalence_proof(row):
+    """The proof named by a row marked 'equivalent: <config>', or None."""
+    status = row["status"].strip()
+    if not status.lower().startswith("equivalent:"):
+        return None
+    return status.split(":", 1)[1].split()[0].strip().rstrip(";,")
+
+
+def prove_equivalent(proof, work):
+    """Run the row's equivalence proof; only a completed proof counts."""
+    if not os.path.isfile(proof):
+        return "ERROR", "proof %s missing" % proof
+    folder = os.path.dirname(os.path.abspath(proof))
+    out = os.path.join(os.path.abspath(work), "proof")
+    try:
+        done = subprocess.run(["eqy", "-f", "-d", out, os.path.basename(proof)], cwd=folder,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=600)
+    except (OSError, subprocess.TimeoutExpired) as error:
+        return "ERROR", "proof did not run: %s" % error
+    if done.returncode == 0 and b"Successfully proved designs equivalent" in done.stdout:
+        return "EQUIVALENT", "proved by %s" % proof
+    return "ERROR", "proof %s did not pass" % proof
+
+
 def run_row(row, tests, jobs_root):
     """Apply one row to a copy of the tree and run its test."""
     work = os.path.join(jobs_root, row["id"])
@@ -366,6 +390,9 @@ def run_row(row, tests, jobs_root):
         return "ERROR", "unknown test %s" % row["test"]
     result = run_tests.run_test(test, work, os.path.join(work, "test"))
     if result.passed:
+        proof = equivalence_proof(row)
+        if proof:
+            return prove_equivalent(proof, work)
         return "SURVIVED", ""
     if result.kind == "fail":
         return "KILLED", result.reason
@@ -397,7 +424,7 @@ def run(options):
     with open(os.path.join(jobs_root, "results.tsv"), "w") as results:
         for row, (outcome, note) in zip(chosen, outcomes):
             is_waived = row in waived
-            if outcome == "KILLED" or (outcome == "SURVIVED" and is_waived):
+            if outcome in ("KILLED", "EQUIVALENT") or (outcome == "SURVIVED" and is_waived):
                 passed += 1
             else:
                 failed += 1
