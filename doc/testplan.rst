@@ -162,6 +162,48 @@ Every test runs in both builds on a fixed seed. The names below are the
        keeps the tracking noise (about 0.006 chip at 1 Hz on L5, correlated over
        hundreds of milliseconds) from posing as a bias.
 
+The search and handover tests run in one build each, because their cost is in
+the search itself. The model command ``search`` writes the scenario, the
+register script that loads the codes and target settings of the slot's target,
+and the script that fills the slot's prediction ring, writes the slot's
+registers and starts the search at block 40. ``search-check`` recomputes the
+search bit for bit from the same samples and ``handover-check`` builds the
+handed-over state from the record's seed words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - What it does
+     - Cover points
+   * - ``top_search_l1``
+     - One search on slot 0 of the L1 build (C/A PRN 9 at 40 dB-Hz, N = 8,
+       M = 1, prediction 37.25 chips and 150 Hz off). The record is read from
+       the acquisition result ring in memory.
+     - All 32 record words equal to the model (status, floor, saturations,
+       seed head, every peak's power and index); the statistic within 1.0 dB
+       of the floating-point detector; ``TAIL`` at 1; slot ``STATUS`` idle
+       with no error; ``RESULT_NEXT``, ``LAST0`` and ``FLOOR0``; SEARCH_DONE
+       without SEARCH_ERROR.
+   * - ``top_handover_l1``
+     - The same search, then a HANDOVER of peak 0 to channel 0, whose
+       prediction ring holds the search's first segment and one far beyond the
+       run. ``FLL_COUNT`` is 255, so the channel stays in PULL_IN while it is
+       tracked for 8 ms with measurement records.
+     - ``RESULT`` 0xF with state 1 or already 0x7; then ``RESULT`` 0x7 with
+       state PULL_IN, reason COMMAND, run 1, sequence 1 and ``chan_enable``;
+       ``LAST_BLOCK`` two or three blocks after ``BLOCK_L1`` at the command;
+       ``ACCEPTED`` counted and CHAN_STATE raised; ``chan_running`` after the
+       armed block. The model steps the seed's state from ``S`` to the armed
+       block and runs the channel in FLL mode from it, and every record
+       matches bit for bit.
+   * - ``top_search_l5_l1l5``
+     - One L5 search on slot 0 of the L1/L5 build (random 10,230-chip code with
+       a 10-chip secondary code at 45 dB-Hz, N = 8, M = 1).
+     - As ``top_search_l1``, with the slot's ``BAND`` and the L5 ``K_aid``
+       and ``G_nom`` written into its target.
+
 ``model_selftest`` runs the model's own self-test (both NCO engines against
 each other and against every lane case, and the loop's tables and example
 coefficients against the tracking-loop section) and writes the lane cases and
@@ -178,6 +220,91 @@ crossing zero while the code NCO wraps on a block's last sample, a segment
 switch, a code epoch and a measurement epoch on one sample, a correction
 applied at block ``k + 2``, a stale correction from an earlier run and an
 invalid block. The model's README describes them and their files.
+
+Code bias near zero Doppler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At zero Doppler the code NCO advances exactly a quarter chip per L5 sample and
+a twentieth of a chip per L1 sample, so the chip edges sit at the same
+sub-sample point for the whole run. A replica that takes each sample wholly
+from one chip cannot see a delay inside that step, and its DLL settles on a
+step edge, up to half a sample (0.125 chip on L5, 0.025 chip on L1) away from
+the truth. The edge-weighted replica of the NCO rules is there to remove this.
+
+``bias_zero_doppler`` (``dv/unit/bias``, in CI) checks it on the model's
+bit-exact correlator. It steps the true code delay through one tracking sample
+in 16 steps and, for each delay, moves the replica in the same steps up to
+9/16 sample either side. The mean over the full 1-ms dumps of
+``(|E| - |L|) / (|E| + |L|)`` from the early and late taps (4 samples on L1, 2
+on L5) gives the discriminator curve, and its zero crossing is the point where
+the DLL settles. Each delay uses 5 ms of samples at 70 dB-Hz with the
+scenario's noise and 4-bit quantizer. The noise dithers the quantizer, and it
+is the same for every delay.
+
+The samples come from an integrating front end (each band sample averages the
+signal over one sample period, ``Satellite.windowed_baseband``). Samples of
+square chips taken at instants would carry the same staircase as the old
+replica, because nothing in them moves until an edge crosses a sample instant.
+The same run is repeated with a hard-limited replica (weights 0 or 32 only,
+the code at ``C(m)``) built inside the test, which must exceed the limit so
+that the test is known to catch a return of the old replica.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Band
+     - Doppler
+     - Edge-weighted, worst
+     - Edge-weighted, mean
+     - Hard-limited, worst
+   * - L1
+     - 0 and 2 Hz
+     - 0.0018 chip
+     - +0.0016 chip
+     - 0.0220 chip
+   * - L5
+     - 0 and 2 Hz
+     - 0.0050 chip
+     - +0.0042 chip
+     - 0.1100 chip
+
+The limit is 0.01 chip. The figures were measured with
+``make test TESTS=bias_zero_doppler`` (the test prints every delay with
+``--verbose``), which takes about two minutes. The hard-limited figures are
+0.5 - 1/16 sample, because the delay grid is 1/16 sample. The L5 mean of
++0.004 chip is mostly the truncation of the edge weight to 32nds, which moves
+the replica's edge by half a weight step (1/64 sample, 0.0039 chip on L5 and
+0.0008 chip on L1).
+
+``top_bias_zero_l1`` and ``top_bias_zero_l1l5`` repeat the 200-ms code-bias
+run of ``top_bias`` on the ``bias_zero`` scenario, with channel 0 (and channel
+24 in the L1/L5 build) static at zero Doppler, the code phase 0.3 tracking
+sample past a whole chip, and the integrating front end. They run through
+``make test-bias``, outside CI, with the same 0.01-chip limit. Note that the
+channels start from the truth and the 0.1 Hz DLL moves less than a tenth of
+the way to a settling point in 200 ms, so these runs check the whole chain at
+zero Doppler bit for bit but give a weak bias figure. The settling error is
+measured by ``bias_zero_doppler``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Channel
+     - Code bias
+     - Spread
+   * - ``top_bias_zero_l1l5``
+     - 0 (L1)
+     - -0.00028 chip
+     - 0.00035 chip
+   * - ``top_bias_zero_l1l5``
+     - 24 (L5)
+     - -0.00028 chip
+     - 0.00018 chip
+
+These figures were measured with ``make test TESTS=top_bias_zero_l1l5`` (the
+``test-bias`` row run on its own, 8 min 19 s), with all 202 records bit for bit.
+``top_bias_zero_l1`` was not run.
 
 Simulation rate
 ---------------

@@ -955,6 +955,157 @@ module tb_top;
   endtask
 
   // ---------------------------------------------------------------------
+  // Search on slot 0 and handover of its first peak
+  // ---------------------------------------------------------------------
+  localparam [15:0] REG_SLOT0_STATUS = 16'h0804;
+  localparam [15:0] REG_RESULT_NEXT = 16'h0900;
+  localparam [15:0] REG_LAST0 = 16'h0904;
+  localparam [15:0] REG_FLOOR0 = 16'h090C;
+  localparam [15:0] REG_CHAN_ACCEPTED = 16'h0C50;
+  localparam [39:0] RESULT_RING_BASE = 40'h01_4000_0000;
+  localparam SEARCH_BLOCK = 40;
+  localparam HANDOVER_CHANNEL = 0;
+
+  logic [31:0] result_words[32];
+
+  task automatic run_search(input string search_case, input bit handover);
+    integer      ring;
+    logic [31:0] block;
+    logic [31:0] tail;
+    logic [31:0] status;
+    logic [31:0] value;
+    integer      file;
+
+    run_model($sformatf("search --case %s --build %s --out .%s", search_case, L5_EN ? "l1l5" : "l1",
+                        handover ? " --handover" : ""));
+    u_l1.open_file("band_l1.hex");
+    if (L5_EN) u_l5.open_file("band_l5.hex");
+    if (total_errors() != 0) finish();
+
+    power_on();
+    run_script("setup.txt");
+    wait_core(16);
+    u_axil.read(REG_EPOCH_NUMBER, first_epoch);
+    if (handover) open_measurement_ring();
+
+    ring = integer'(`CPG_RING_ACQ_RESULT);
+    u_axil.write(ring_reg(ring, 0), RESULT_RING_BASE[31:0]);
+    u_axil.write(ring_reg(ring, 1), 32'(RESULT_RING_BASE[39:32]));
+    u_axil.write(ring_reg(ring, RING_SIZE), 32'd4);
+    u_axil.write(ring_reg(ring, RING_CTRL), 32'h1);
+    u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // the search must be armed before its start block
+    u_axil.read(search_case == "l5" ? 16'h0C44 : REG_BLOCK_L1, block);
+    if (block + 4 > SEARCH_BLOCK) fail($sformatf("setup ended in block %0d, search starts at %0d", block, SEARCH_BLOCK));
+    run_script("search.txt");
+    mark_rate("search");
+
+    // record
+    tail = 0;
+    while (tail == 0 && core_cycles < max_cycles - 20000) begin
+      wait_core(4000);
+      u_axil.read(ring_reg(ring, RING_TAIL), tail);
+      if (handover) collect_records();
+    end
+    mark_rate("record");
+    if (tail == 0) begin
+      u_axil.read(REG_SLOT0_STATUS, status);
+      u_axil.read(REG_IRQ_STATUS, value);
+      fail($sformatf("no result record, slot 0 STATUS %08h, IRQ_STATUS %08h", status, value));
+      finish();
+    end
+    if (tail != 1) fail($sformatf("result ring tail %0d after one search", tail));
+    for (integer word = 0; word < 32; word++) begin
+      value = u_mem.peek32(RESULT_RING_BASE + 40'(4 * word));
+      result_words[word] = value;
+    end
+    file = $fopen("record.hex", "w");
+    for (integer word = 0; word < 32; word++) $fwrite(file, "%08h\n", result_words[word]);
+    $fclose(file);
+    $display("%t record: header %08h floor %0d peak 0 %0d at %04h", $realtime, result_words[0], result_words[3],
+             result_words[20], result_words[28][15:0]);
+
+    // slot and result registers
+    u_axil.read(REG_SLOT0_STATUS, status);
+    if (status[2:0] != 0 || status[7:4] != 0 || status[9:8] != 0)
+      fail($sformatf("slot 0 STATUS %08h after its search", status));
+    u_axil.read_check(REG_RESULT_NEXT, 32'h1, 32'hFFFF);
+    u_axil.read_check(REG_LAST0, 32'h8000_0000, 32'h800F_FFFF);
+    u_axil.read_check(REG_FLOOR0, result_words[3]);
+    u_axil.read_check(REG_IRQ_STATUS, 32'h1 << `CPG_IRQ_SEARCH_DONE,
+                      (32'h1 << `CPG_IRQ_SEARCH_DONE) | (32'h1 << `CPG_IRQ_SEARCH_ERROR));
+    run_model("search-check --dir . --record record.hex --number 0");
+  endtask
+
+  task automatic test_search(input string search_case);
+    run_search(search_case, 1'b0);
+    finish();
+  endtask
+
+  // HANDOVER of the first peak to channel 0, then pull-in with the records
+  // compared by the model
+  task automatic test_handover;
+    logic [15:0] base;
+    logic [31:0] block;
+    logic [31:0] status;
+    logic [31:0] result;
+    logic [31:0] accepted;
+    logic [31:0] armed;
+    longint      deadline;
+    longint      end_count;
+    longint      last_count;
+
+    run_search("l1", 1'b1);
+    base = 16'h4000 + 16'(128 * HANDOVER_CHANNEL);
+    u_axil.read(REG_CHAN_ACCEPTED, accepted);
+    u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    u_axil.read(REG_BLOCK_L1, block);
+    u_axil.write(base + 16'h68, 32'h0000_0000);
+    u_axil.write(base + 16'h00, 32'h3);
+
+    // in progress, or already armed
+    u_axil.read(base + 16'h60, result);
+    u_axil.read(base + 16'h0C, status);
+    if (!((result == 32'hF && status[2:0] == 1) || (result == 32'h7 && status[2:0] == 2)))
+      fail($sformatf("RESULT %02h STATUS %08h right after HANDOVER", result, status));
+    deadline = core_cycles + 20000;
+    while (status[2:0] == 1 && core_cycles < deadline) u_axil.read(base + 16'h0C, status);
+
+    u_axil.read_check(base + 16'h60, 32'h7, 32'hFF);
+    u_axil.read(base + 16'h0C, status);
+    if (status[2:0] != 2 || status[6:4] != 1 || status[15:8] != 1 || status[23:16] != 1 || !status[24])
+      fail($sformatf("STATUS %08h after the handover, expected PULL_IN by command, run 1, sequence 1, enabled",
+                     status));
+    u_axil.read(base + 16'h64, armed);
+    if (armed < block + 2 || armed > block + 3)
+      fail($sformatf("armed at block %0d, BLOCK_L1 read %0d before the command", armed, block));
+    u_axil.read_check(REG_CHAN_ACCEPTED, accepted + 1);
+    u_axil.read_check(REG_IRQ_STATUS, 32'h1 << `CPG_IRQ_CHAN_STATE,
+                      (32'h1 << `CPG_IRQ_CHAN_STATE) | (32'h1 << `CPG_IRQ_CHAN_CMD));
+    $display("%t handover armed at block %0d", $realtime, armed);
+
+    // pull-in
+    end_count = 2 * 1024 * longint'(armed) + 40920 * 8;
+    while (u_l1.count < end_count) begin
+      wait_core(4000);
+      collect_records();
+    end
+    mark_rate("end");
+    last_count = u_l1.count - 3 * 2048;
+    wait_core(20000);
+    collect_records();
+    $fclose(records_file);
+    u_axil.read(base + 16'h0C, status);
+    if (status[2:0] != 2 || status[25] != 1'b1)
+      fail($sformatf("STATUS %08h after pull-in, expected PULL_IN and running", status));
+    $display("%t %0d records collected up to count %0d", $realtime, records_seen, u_l1.count);
+    run_model($sformatf({"handover-check --dir . --record record.hex --peak 0 --block %0d --records records.hex",
+                         " --last-count %0d --first-epoch %0d"}, armed, last_count, first_epoch));
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------
   initial begin
@@ -973,6 +1124,10 @@ module tb_top;
       "track_all": test_track("track_all");
       "segment": test_track("segment");
       "bias": test_track("bias");
+      "bias_zero": test_track("bias_zero");
+      "search_l1": test_search("l1");
+      "search_l5": test_search("l5");
+      "handover": test_handover();
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);

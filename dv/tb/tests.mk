@@ -139,6 +139,26 @@ top_reset_read_l1l5_TOP := tb_top
 top_reset_read_l1l5_ARGS := +test=segment +reset_sync_edges=2 +reset_read +end_count=270000 +max_cycles=7000000
 top_reset_read_l1l5_SEED := 38
 
+# Acquisition and handover
+
+TESTS += top_search_l1
+top_search_l1_FILES := dv/tb/files_l1.f
+top_search_l1_TOP := tb_top
+top_search_l1_ARGS := +test=search_l1 +reset_sync_edges=2 +max_cycles=6000000
+top_search_l1_SEED := 51
+
+TESTS += top_handover_l1
+top_handover_l1_FILES := dv/tb/files_l1.f
+top_handover_l1_TOP := tb_top
+top_handover_l1_ARGS := +test=handover +reset_sync_edges=2 +max_cycles=10000000
+top_handover_l1_SEED := 52
+
+TESTS += top_search_l5_l1l5
+top_search_l5_l1l5_FILES := dv/tb/files_l1l5.f
+top_search_l5_l1l5_TOP := tb_top
+top_search_l5_l1l5_ARGS := +test=search_l5 +reset_sync_edges=2 +max_cycles=6000000
+top_search_l5_l1l5_SEED := 53
+
 # The 200-ms code-bias runs take far longer than CI allows and run through
 # their own target.
 BIAS_TESTS := top_bias_l1 top_bias_l1l5
@@ -177,3 +197,18 @@ top_smoke_l1l5_verilator_SIM := verilator
 test-verilator:
 	$(shell mkdir -p build/test)$(file >build/test/verilator.tsv,$(foreach t,$(VERILATOR_TESTS),$(call test_row,$(t))$(newline)))
 	@$(PYTHON) scripts/run_tests.py --manifest build/test/verilator.tsv --jobs $(JOBS) --out build/test
+
+# Code-bias runs at zero Doppler, code phase 0.3 sample past a whole chip,
+# through make test-bias
+BIAS_TESTS += top_bias_zero_l1 top_bias_zero_l1l5
+top_bias_zero_l1_FILES := dv/tb/files_l1.f
+top_bias_zero_l1_TOP := tb_top
+top_bias_zero_l1_ARGS := +test=bias_zero +reset_sync_edges=2 +bias +end_count=8300000 +max_cycles=80000000
+top_bias_zero_l1_SEED := 43
+top_bias_zero_l1_TIMEOUT := 36000
+
+top_bias_zero_l1l5_FILES := dv/tb/files_l1l5.f
+top_bias_zero_l1l5_TOP := tb_top
+top_bias_zero_l1l5_ARGS := +test=bias_zero +reset_sync_edges=2 +bias +end_count=8300000 +max_cycles=80000000
+top_bias_zero_l1l5_SEED := 44
+top_bias_zero_l1l5_TIMEOUT := 36000

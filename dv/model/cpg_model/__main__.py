@@ -41,6 +41,27 @@ def main(argv=None):
     check.add_argument("--first-count", type=int, default=0, help="ignore records before this count")
     check.add_argument("--first-epoch", type=int, default=0, help="first epoch reported after the enable")
 
+    search = commands.add_parser("search", help="write a top-level search on slot 0 and its scripts")
+    search.add_argument("--case", choices=("l1", "l5"), required=True)
+    search.add_argument("--build", choices=("l1", "l1l5"), required=True)
+    search.add_argument("--out", required=True)
+    search.add_argument("--handover", action="store_true", help="also set up channel 0 for a handover")
+
+    search_check = commands.add_parser("search-check", help="compare a result record with the model")
+    search_check.add_argument("--dir", required=True)
+    search_check.add_argument("--record", required=True, help="the record's 32 words, one per line")
+    search_check.add_argument("--number", type=int, default=0, help="result number of the record")
+
+    handover = commands.add_parser("handover-check", help="compare the records of a handed-over channel")
+    handover.add_argument("--dir", required=True)
+    handover.add_argument("--record", required=True)
+    handover.add_argument("--peak", type=int, default=0)
+    handover.add_argument("--block", type=int, required=True, help="armed block (LAST_BLOCK)")
+    handover.add_argument("--records", required=True)
+    handover.add_argument("--last-count", type=int, required=True)
+    handover.add_argument("--first-epoch", type=int, default=0)
+    handover.add_argument("--first-count", type=int, default=0)
+
     arguments = parser.parse_args(argv)
     if arguments.command == "lane-cases":
         from .lanecase import write_cases
@@ -62,6 +83,17 @@ def main(argv=None):
         return check_records(arguments.dir, arguments.block, arguments.records, arguments.last_count,
                              arguments.bias_limit, [tuple(pair) for pair in arguments.lost],
                              arguments.allow_missing, arguments.first_count, arguments.first_epoch)
+    if arguments.command == "search":
+        from .topacq import write_search
+        return write_search(arguments.case, arguments.build, arguments.out, arguments.handover)
+    if arguments.command == "search-check":
+        from .topacq import check_search
+        return check_search(arguments.dir, arguments.record, arguments.number)
+    if arguments.command == "handover-check":
+        from .topacq import check_handover
+        return check_handover(arguments.dir, arguments.record, arguments.peak, arguments.block,
+                              arguments.records, arguments.last_count, arguments.first_epoch,
+                              arguments.first_count)
     return 2
 
 

@@ -60,6 +60,7 @@ class ScenarioSpec:
     segments: list = field(default_factory=list)
     pll_bw: float = 15.0
     dll_bw: float = 1.0
+    window: float = 0.0
 
     @property
     def l5(self):
@@ -111,7 +112,8 @@ class Scenario:
             counts = first + np.arange(count, dtype=np.int64)
             total = rng.normal(0.0, NOISE_SIGMA, count) + 1j * rng.normal(0.0, NOISE_SIGMA, count)
             for sat in members:
-                total += amplitude(sat.cn0) * sat.baseband(counts)
+                signal = sat.windowed_baseband(counts, spec.window) if spec.window else sat.baseband(counts)
+                total += amplitude(sat.cn0) * signal
             codes_i[first:first + count] = quantize(total.real)
             codes_q[first:first + count] = quantize(total.imag)
         self._band[band] = (codes_i, codes_q)

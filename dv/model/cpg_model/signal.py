@@ -82,6 +82,39 @@ class Satellite:
         phase = 2 * np.pi * (self.carrier_phase + self.carrier_cycles(counts))
         return value * np.exp(1j * phase)
 
+    def windowed_baseband(self, counts, width=1.0):
+        """The signal averaged over a window of width band samples centred on each count.
+
+        This is an integrating front end, a low-pass with its first null at
+        fs / width. It keeps the sub-sample position of every edge in the sample
+        values, which instantaneous sampling of square chips loses.
+        """
+        counts = np.asarray(counts, dtype=np.float64)
+        units = 2 if self.boc else 1
+        lower = units * self.chips(counts - width / 2)
+        upper = units * self.chips(counts + width / 2)
+        span = upper - lower
+        if np.any(span >= 1) or np.any(span <= 0):
+            raise ValueError("window must lie inside two chips")
+        first = np.floor(lower).astype(np.int64)
+        share = np.clip((upper - (first + 1)) / span, 0.0, 1.0)
+        value = (1 - share) * self._unit_values(first, units) + share * self._unit_values(first + 1, units)
+        phase = 2 * np.pi * (self.carrier_phase + self.carrier_cycles(counts))
+        return value * np.exp(1j * phase)
+
+    def _unit_values(self, unit, units):
+        """Code, BOC, secondary and data sign of an unwrapped chip (or half-chip) number."""
+        whole = unit // units
+        period = whole // self.length
+        value = chip_values(self.code)[whole - period * self.length].astype(np.float64)
+        if self.boc:
+            value *= np.where(unit % 2 == 0, 1.0, -1.0)
+        if self.secondary is not None and len(self.secondary):
+            value *= chip_values(self.secondary)[period % len(self.secondary)]
+        if self.data is not None and len(self.data):
+            value *= chip_values(self.data)[(period // self.periods_per_bit) % len(self.data)]
+        return value
+
 
 NOISE_SIGMA = 5.0
 
@@ -96,12 +129,16 @@ def quantize(values):
     return np.clip(np.floor(values / 2), -8, 7).astype(np.int64)
 
 
-def band_samples(satellites, first, count, rng, sigma=NOISE_SIGMA):
-    """4-bit I and Q codes for receiver counts first..first+count-1."""
+def band_samples(satellites, first, count, rng, sigma=NOISE_SIGMA, window=0.0):
+    """4-bit I and Q codes for receiver counts first..first+count-1.
+
+    A window above 0 averages each signal over that many band samples first.
+    """
     counts = first + np.arange(count, dtype=np.int64)
     total = rng.normal(0.0, sigma, count) + 1j * rng.normal(0.0, sigma, count)
     for satellite in satellites:
-        total = total + amplitude(satellite.cn0, sigma) * satellite.baseband(counts)
+        signal = satellite.windowed_baseband(counts, window) if window else satellite.baseband(counts)
+        total = total + amplitude(satellite.cn0, sigma) * signal
     return quantize(total.real), quantize(total.imag)
 
 

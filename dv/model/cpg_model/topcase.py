@@ -34,12 +34,28 @@ def make_satellite(rng, channel, cn0):
                          carrier_phase=float(rng.uniform(0, 1)), cn0=cn0, code_seed=1000 + channel)
 
 
+def zero_doppler_satellite(rng, channel, offset):
+    """A static signal whose code phase is offset tracking samples past a whole chip at every tracking sample.
+
+    An L1 tracking sample stands for band time 2m + 1/2, a quarter of an L1
+    tracking sample past the band sample grid, which the code phase takes out.
+    """
+    band = channel_band(channel)
+    if band == BAND_L1:
+        return SatelliteSpec(channel=channel, band=band, prn=channel + 1, code_phase=300.0 + (offset - 0.25) / 20,
+                             carrier_phase=float(rng.uniform(0, 1)), cn0=40.0, code_seed=1000 + channel)
+    return SatelliteSpec(channel=channel, band=band, code_length=10230, secondary_length=10,
+                         code_phase=3000.0 + offset / 4, carrier_phase=float(rng.uniform(0, 1)), cn0=40.0,
+                         code_seed=1000 + channel)
+
+
 def named_spec(name, build, seed=None, length_ms=None):
     """The scenarios the top-level tests use."""
     channels = CHANNELS[build]
     rng = np.random.default_rng(seed if seed is not None else 7)
     segments = []
     dll_bw = 1.0
+    window = 0.0
     if name == "track_one":
         satellites = [make_satellite(rng, 0, 40.0)]
         milliseconds = 4
@@ -54,13 +70,19 @@ def named_spec(name, build, seed=None, length_ms=None):
         satellites = [make_satellite(rng, channel, 40.0) for channel in ([0, 24] if build == "l1l5" else [0])]
         milliseconds = 202
         dll_bw = 0.1
+    elif name == "bias_zero":
+        satellites = [zero_doppler_satellite(rng, channel, 0.3) for channel in ([0, 24] if build == "l1l5" else [0])]
+        milliseconds = 202
+        dll_bw = 0.1
+        window = 1.0
     else:
         raise SystemExit(f"unknown scenario {name}")
     if length_ms:
         milliseconds = length_ms
     return ScenarioSpec(name=name, build=build, seed=int(rng.integers(1, 1 << 30)),
                         counts=40920 * milliseconds, satellites=satellites,
-                        epoch_start=40920, epoch_period=40920, segments=segments, dll_bw=dll_bw)
+                        epoch_start=40920, epoch_period=40920, segments=segments, dll_bw=dll_bw,
+                        window=window)
 
 
 def write_scenario(name, build, folder, seed=None, length_ms=None):

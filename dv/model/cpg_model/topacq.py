@@ -1,0 +1,338 @@
+"""Top-level search and handover runs: scenario, register scripts and checks."""
+import copy
+import json
+import os
+
+import numpy as np
+
+from .acq import DECIMATION, FloatDetector, Search, record_words
+from .acqcase import make_case
+from .loop import MODE_FLL, LoopChannel, LoopGlobals, coefficients
+from .nco import BAND_L1, BAND_L5, BLOCK, ONE_CHIP, Channel, NcoState, Schedule, Segment, code_rate, signed, wrap
+from .records import Expected, Entry, compare, read_records
+from .signal import TRACK_RATE
+from .topcase import CHANNELS, SPACING, Script, header_check, loop_config, prediction_ring
+from .tracker import TrackedChannel
+
+SEARCHES = {
+    "l1": dict(band=BAND_L1, code_seed=1, prn=9, doppler=1234.0, rate=0.8, cn0=40.0, code_offset=37.25,
+               freq_offset=150.0, rate_step_hz=0.5, coh_log2=3, noncoh=0, fe_shift=8, mf_shift=0),
+    "l5": dict(band=BAND_L5, code_seed=3, prn=0, doppler=845.0, rate=0.3, cn0=45.0, code_offset=60.0,
+               freq_offset=40.0, rate_step_hz=0.4, coh_log2=3, noncoh=0, fe_shift=7, mf_shift=3,
+               secondary_length=10),
+}
+HANDOVER_CHANNEL = 0
+HANDOVER_RUN_MS = 8
+FLL_BW = 10.0
+
+# One far segment keeps the queue from running dry, so the engine never waits
+# and the handover ends with code NONE.
+FAR_BLOCKS = 1 << 20
+
+
+def slot_target(build):
+    return CHANNELS[build]
+
+
+def load_case(folder):
+    with open(os.path.join(folder, "search.json")) as handle:
+        info = json.load(handle)
+    scenario, target, config = make_case(info["case"], **SEARCHES[info["case"]])
+    scenario.spec.counts = info["counts"]
+    scenario.spec.epoch_start = info["epoch_start"]
+    scenario.spec.epoch_period = info["epoch_period"]
+    return info, scenario, target, config
+
+
+
+
+def target_words(script, number, target, write_band):
+    base = 0x3000 + 64 * number
+    script.comment(f"target {number}")
+    script.write(base + 0x00, target.length)
+    script.write(base + 0x04, target.sec_length)
+    script.write(base + 0x08, int(target.boc))
+    if write_band:
+        script.write(base + 0x0C, target.band)
+    script.write(base + 0x10, target.k_aid)
+    script.write(base + 0x14, target.g_nom)
+    script.write(base + 0x18, target.g_nom >> 32)
+
+
+def load_code(script, number, satellite, prn):
+    script.comment(f"codes of target {number}")
+    script.write(0x0700, number)
+    if prn:
+        script.write(0x0710, prn)
+        script.poll(0x0714, 0x2, 0x7, 20000)
+        return
+    for select, chips_all in ((0, satellite.code), (1, satellite.secondary)):
+        if chips_all is None:
+            continue
+        script.write(0x0704, select)
+        script.write(0x0708, 0)
+        for first in range(0, len(chips_all), 32):
+            chips = chips_all[first:first + 32]
+            script.write(0x070C, sum(int(bit) << position for position, bit in enumerate(chips)))
+
+
+def channel_segments(config, band):
+    scale = 2 if band == BAND_L1 else 1
+    first = config.segments[0]
+    far = Segment(start=first.start + scale * BLOCK * FAR_BLOCKS, freq=first.freq, rate=first.rate,
+                  jerk=first.jerk, code=first.code)
+    return [first, far]
+
+
+def write_search(case, build, folder, handover):
+    """Scenario, band files, setup.txt and search.txt of one search on slot 0."""
+    scenario, target, config = make_case(case, **SEARCHES[case])
+    start_block = config.start_block
+    band = target.band
+    scale = 2 if band == BAND_L1 else 1
+    milliseconds = config.coherent * config.blocks
+    extra = 4 + (HANDOVER_RUN_MS + 4 if handover else 0)
+    counts = scale * BLOCK * start_block + 40920 * (milliseconds + extra)
+    spec = scenario.spec
+    spec.counts = counts
+    spec.build = build
+    os.makedirs(folder, exist_ok=True)
+    info = dict(case=case, build=build, counts=counts, handover=handover,
+                epoch_start=spec.epoch_start, epoch_period=spec.epoch_period)
+    with open(os.path.join(folder, "search.json"), "w") as handle:
+        json.dump(info, handle, indent=1)
+    for written in scenario.bands() if build == "l1l5" else (BAND_L1,):
+        scenario.write_band_file(written, os.path.join(folder, f"band_{'l1' if written == BAND_L1 else 'l5'}.hex"))
+
+    slot = slot_target(build)
+    satellite = scenario.satellites[0]
+    prn = spec.satellites[0].prn
+    setup = Script()
+    setup.comment(f"search {case}, build {build}")
+    load_code(setup, slot, satellite, prn)
+    target_words(setup, slot, target, build == "l1l5")
+    if handover:
+        load_code(setup, HANDOVER_CHANNEL, satellite, prn)
+        target_words(setup, HANDOVER_CHANNEL, target, False)
+        near, far = SPACING[band]
+        setup.write(0x7000 + 32 * HANDOVER_CHANNEL, near | (far << 8))
+        loop_words(setup, HANDOVER_CHANNEL, loop_settings(band, spec))
+        setup.comment("stay in PULL_IN for the whole run")
+        setup.write(0x0C60, 0x0804FF)
+        setup.write(0x0108, spec.epoch_start)
+        setup.write(0x010C, spec.epoch_start >> 32)
+        setup.write(0x0110, spec.epoch_period)
+        setup.write(0x0100, 1)
+    setup.save(os.path.join(folder, "setup.txt"))
+
+    search = Script()
+    prediction_ring(search, slot, config.segments)
+    if handover:
+        prediction_ring(search, HANDOVER_CHANNEL, channel_segments(config, band))
+    base = 0x0800
+    search.comment("slot 0")
+    search.write(base + 0x08, band | (config.coh_log2 << 4) | (config.noncoh << 8) | (config.mf_shift << 16)
+                 | (config.fe_shift << 24))
+    search.write(base + 0x0C, config.start_block)
+    search.write(base + 0x10, config.bin_spacing)
+    search.write(base + 0x14, config.rate_step)
+    search.write(base + 0x18, config.freq_o)
+    search.write(base + 0x1C, config.freq_o >> 32)
+    search.write(base + 0x20, config.rate_o)
+    search.write(base + 0x24, config.rate_o >> 32)
+    search.write(base + 0x28, config.frac)
+    search.write(base + 0x2C, ((config.frac >> 32) & 0xFF) | (config.chip << 16))
+    search.write(base + 0x30, config.period)
+    search.write(base + 0x34, config.sec_index | (config.sym_len << 16) | (config.sym_phase << 24))
+    search.write(base + 0x00, 1)
+    search.check(base + 0x04, 0x0, 0x100)
+    search.save(os.path.join(folder, "search.txt"))
+    print(f"search {case} ({build}): block {start_block}, {milliseconds} ms, {counts} counts")
+    return 0
+
+
+def loop_settings(band, spec):
+    config = loop_config(band, spec)
+    fields = coefficients(spec.pll_bw, FLL_BW, spec.dll_bw, 1e-3, TRACK_RATE[band], 0.4)
+    for name, value in fields.items():
+        setattr(config, name, value)
+    return config
+
+
+def loop_words(script, channel, config):
+    base = 0x6000 + 64 * channel
+    script.comment(f"loop of channel {channel}")
+    script.write(base + 0x00, config.int_len | (config.sym_len << 8))
+    script.write(base + 0x04, 0)
+    script.write(base + 0x08, config.cn0_offset)
+    for offset, name in zip(range(0x10, 0x2C, 4), ("pp", "pi", "pr", "ff", "fr", "dp", "di")):
+        script.write(base + offset, getattr(config, "k_" + name))
+    script.write(base + 0x2C, config.s_pp | (config.s_pi << 8) | (config.s_pr << 16))
+    script.write(base + 0x30, config.s_ff | (config.s_fr << 8) | (config.s_dp << 16) | (config.s_di << 24))
+
+
+def read_words(path):
+    with open(path) as handle:
+        return [int(line, 16) for line in handle if line.strip()]
+
+
+def expected_search(scenario, target, config):
+    search = Search(target, config)
+    count = search.samples_needed()
+    blocks = -(-count // BLOCK)
+    parts = [scenario.tracking_block(target.band, config.start_block + block) for block in range(blocks)]
+    samples_i = np.concatenate([part[0] for part in parts])
+    samples_q = np.concatenate([part[1] for part in parts])
+    result = search.run(samples_i, samples_q)
+    statistic_float = FloatDetector(Search(target, config)).run(samples_i, samples_q)
+    return search, result, statistic_float
+
+
+def check_search(folder, record_path, number):
+    """Compare the record read from the result ring with the model, word by word."""
+    info, scenario, target, config = load_case(folder)
+    search, result, statistic_float = expected_search(scenario, target, config)
+    mine = record_words(search, result, number=number, slot=0, map_written=False)
+    seen = read_words(record_path)
+    cases = []
+    if len(seen) != 32:
+        cases.append(("record", "32 words", f"{len(seen)} words"))
+        seen = (seen + [0] * 32)[:32]
+    names = {0: "header", 1: "start block", 2: "settings", 3: "noise floor", 4: "bin spacing", 5: "rate step",
+             6: "saturations"}
+    for word in range(32):
+        if mine[word] != seen[word]:
+            name = names.get(word, f"word {word}")
+            if 20 <= word < 28:
+                name = f"peak {word - 20} power"
+            elif word >= 28:
+                name = f"peaks {2 * (word - 28)} and {2 * (word - 28) + 1} index"
+            cases.append((name, f"{mine[word]:#010x}", f"{seen[word]:#010x}"))
+    power, hypothesis, bin_index, rate = result.peaks[0]
+    print(f"check: peak 0 hypothesis {hypothesis} bin {bin_index} rate {rate} power {power}, floor {result.floor}")
+    floor = seen[3]
+    if floor == 0 or seen[20] == 0:
+        cases.append(("statistic", "a peak over a floor", f"peak {seen[20]} floor {floor}"))
+    else:
+        difference = 10 * np.log10(seen[20] / floor / statistic_float)
+        print(f"check: statistic {10 * np.log10(seen[20] / floor):.2f} dB, "
+              f"{difference:+.2f} dB from floating point")
+        if abs(difference) > 1.0:
+            cases.append(("statistic", "within 1.0 dB of floating point", f"{difference:+.2f} dB"))
+    for name, expected, got in cases:
+        print(f"  {name}: expected {expected}, seen {got}")
+    print(f"check: {len(cases)} differences")
+    return 1 if cases else 0
+
+
+def seed_state(record, peak_field, target, segments):
+    """Channel state at S for a peak, as the handover engine builds it."""
+    words = read_words(record) if isinstance(record, str) else record
+    band = (words[0] >> 21) & 1
+    hypothesis = peak_field & 0x1FF
+    bin_index = (peak_field >> 9) & 15
+    rate = (peak_field >> 13) & 3
+    bin_spacing = words[4]
+    rate_step = signed(words[5], 32)
+
+    def pair(position, width=64):
+        return signed(words[position] | (words[position + 1] << 32), width)
+
+    state = NcoState(phase=0, freq_p=pair(11), freq_o=pair(7), rate_p=pair(13), rate_o=pair(9),
+                     jerk=signed(words[15], 32), code_seg=signed(words[16], 32), code_dll=0,
+                     period=words[19], chip=(words[18] >> 8) & 0x3FFF,
+                     frac=words[17] | ((words[18] & 0xFF) << 32), sec_index=(words[2] >> 16) & 0x7FF, pn=0)
+    g_rate = code_rate(state, target)
+    position = state.chip * ONE_CHIP + state.frac - hypothesis * DECIMATION[band] * g_rate
+    if position < 0:
+        position += target.length * ONE_CHIP
+        state.period = wrap(state.period - 1, 32)
+        state.sec_index = (state.sec_index - 1) % target.sec_length if target.sec_length else 0
+    state.chip, state.frac = position >> 40, position & (ONE_CHIP - 1)
+    state.freq_o = signed(state.freq_o + (((bin_index - 8) * bin_spacing) << 16), 64)
+    state.rate_o = signed(state.rate_o + (rate - 2) * rate_step, 64)
+
+    # heads that switch at or before S are applied at S
+    first = BLOCK * words[1]
+    scale = 2 if band == BAND_L1 else 1
+    rest = []
+    for segment in segments:
+        if segment.start // scale <= first:
+            state.freq_p = signed(segment.freq, 64)
+            state.rate_p = signed(segment.rate, 64)
+            state.jerk = signed(segment.jerk, 32)
+            state.code_seg = signed(segment.code, 32)
+        else:
+            rest.append(segment)
+    return state, rest
+
+
+def armed_state(record, peak_field, target, segments, armed_block):
+    state, rest = seed_state(record, peak_field, target, segments)
+    start_block = read_words(record)[1] if isinstance(record, str) else record[1]
+    channel = Channel(target, Schedule(start_block=start_block, state=state, segments=list(rest)))
+    channel.integrate(BLOCK * (armed_block + 1))
+    armed = copy.deepcopy(channel.block_states[armed_block])
+    armed.rate_p = signed(armed.rate_p + armed.jerk, 64)
+    armed.pn = 0
+    return armed, rest
+
+
+def check_handover(folder, record_path, peak, armed_block, records_path, last_count, first_epoch, first_count):
+    """Track the handed-over peak from its armed block with the loop closed and compare the records."""
+    info, scenario, target, config = load_case(folder)
+    spec = scenario.spec
+    words = read_words(record_path)
+    peak_field = (words[28 + peak // 2] >> (16 * (peak % 2))) & 0xFFFF
+    segments = channel_segments(config, target.band)
+    armed, rest = armed_state(words, peak_field, target, segments, armed_block)
+    with open(os.path.join(folder, "armed.hex"), "w") as handle:
+        handle.write(format(armed.pack(), "x") + "\n")
+    print(f"check: armed at block {armed_block}: F_o {armed.freq_o:#x} R_o {armed.rate_o:#x} "
+          f"period {armed.period} chip {armed.chip} frac {armed.frac:#x}")
+
+    band = target.band
+    channel_id = HANDOVER_CHANNEL
+    schedule = Schedule(start_block=armed_block, state=armed, segments=list(rest), run=1)
+    loop = LoopChannel(channel_id, loop_settings(band, spec), LoopGlobals(), MODE_FLL, 1)
+    tracked = TrackedChannel(channel_id, target, schedule, SPACING[band], loop)
+    channels = CHANNELS[info["build"]]
+    expected = {}
+    epoch = 0
+    while spec.epoch_start + epoch * spec.epoch_period < last_count:
+        expected[epoch] = Expected(epoch=epoch, count=spec.epoch_start + epoch * spec.epoch_period)
+        epoch += 1
+    scale = 2 if band == BAND_L1 else 1
+    last_block = (last_count // scale) // BLOCK
+    epochs = scenario.epochs(band, armed_block, last_block)
+    for block in range(armed_block, last_block):
+        samples_i, samples_q = scenario.tracking_block(band, block)
+        tracked.process(block, samples_i, samples_q, scenario.block_valid(band, block), epochs.get(block, ()))
+    statuses = loop.statuses
+    for snap in tracked.snapshots:
+        block = snap.index >> 10
+        item = expected[snap.epoch]
+        item.entries[channel_id] = Entry.from_snapshot(snap)
+        earlier = [status for status in statuses if status.block < block]
+        choices = [earlier[-1].word() if earlier else 0]
+        choices += [status.word() for status in statuses if status.block == block]
+        item.status_choices[channel_id] = choices
+
+    records = [record for record in read_records(records_path, channels) if first_count <= record.count < last_count]
+    # no receiver time is set in these runs, so a start block past the run keeps it unset
+    cases = compare(records, list(expected.values()), channels, header_check(1 << 40, first_epoch))
+    wanted = sorted(epoch for epoch, item in expected.items() if item.entries)
+    got = {record.epoch for record in records}
+    for epoch in wanted:
+        if epoch not in got and expected[epoch].count >= first_count:
+            cases.append((epoch, "record", "written", "missing"))
+    print(f"check: {len(records)} records, {len(wanted)} epochs with the channel, {len(cases)} differences")
+    for epoch, name, mine, theirs in cases[:20]:
+        print(f"  epoch {epoch} {name}: expected {mine}, seen {theirs}")
+    if not wanted:
+        print("check: no epoch after the armed block")
+        return 1
+    if not records:
+        print("check: no records were written")
+        return 1
+    return 1 if cases else 0
