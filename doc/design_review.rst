@@ -24,7 +24,7 @@ First review
      - critical
      - The carrier NCO has a prediction part, reloaded at switches, and an
        offset part for handover and loop, which no switch touches (NCO rules).
-     - ``corr_late`` and the random correlator cases (an offset part carried bit for bit across segment switches), ``loop_switch`` (a prediction step at a switch on a 3 Hz loop, no slip), ``handover_switch_error`` (bin and rate kept across a switch). The top-level ``top_segment_*`` test is listed in the known issues.
+     - ``corr_late`` and the random correlator cases (an offset part carried bit for bit across segment switches), ``loop_switch`` (a prediction step at a switch on a 3 Hz loop, no slip), ``handover_switch_error`` (bin and rate kept across a switch). At the top level, ``top_segment_*`` tracks through four segments with 6 Hz and -3 Hz prediction errors, records bit for bit with the model.
    * - The lane stored back the whole context it had loaded, so a correction or
        command written while the channel was in the lane was lost.
      - critical
@@ -38,7 +38,7 @@ First review
      - critical
      - The FIFO resets as one unit, the front-end restart travels in-band, a core
        reset clears the PPS target, and an assertion checks that counts rise.
-     - ``lib_fifo_async_reset*``, ``fe_fe_reset*`` and ``fe_core_reset*`` (each reset alone in mid-traffic, counts and samples checked, a sample on the first cycle after release). The top-level ``top_resets_*`` tests are listed in the known issues.
+     - ``lib_fifo_async_reset*``, ``fe_fe_reset*`` and ``fe_core_reset*`` (each reset alone in mid-traffic, counts and samples checked, a sample on the first cycle after release). At the top level, ``top_resets_*`` resets each domain alone in mid-traffic and accesses a register in the first cycle the port allows after each release.
    * - A forward steering step just after a PPS made the next second due too soon
        to hand over, and an equality compare on a passed target stopped PPS for
        good.
@@ -52,19 +52,22 @@ First review
      - major
      - ``rst_n`` resets the whole AXI interface, memory side and interconnect
        included.
-     - ``bus_reset`` (a core reset with bursts outstanding both ways and an access right after). The top-level ``top_reset_dma_*`` tests are listed in the known issues.
+     - ``bus_reset`` (a core reset with bursts outstanding both ways and an access right after). At the top level, ``top_reset_dma_*`` and ``top_reset_read_*`` reset the core with writes and segment reads in flight.
    * - An L1 measurement reported the NCO state of a pair-sum sample centred half
        a band sample late, a 0.0125-chip bias.
      - major
      - L1 snapshots report ``C - G/4`` and ``P - F/4``, exact with two more
        fraction bits.
-     - The correlator lane cases of the reference model (``corr_model_*``), whose L1 snapshots carry the correction bit for bit. The 200-ms code-bias run is not in place yet (known issues).
+     - The correlator lane cases of the reference model (``corr_model_*``), whose L1 snapshots carry the correction bit for bit. ``make test-bias`` runs 200 ms at 40 dB-Hz in both builds: bias +0.00015 chip (L1 build), -0.00003 chip (L1) and -0.00065 chip (L5) in the L1/L5 build.
    * - A handover read the slot's live replica state, so a slot reused before the
        handover gave the wrong start.
      - major
      - Every result carries a self-contained seed, and a result table keeps the
        last four per slot. A handover of an evicted result is refused.
-     - not built yet
+     - ``acq_evict`` (five searches on one slot, the first result refused at
+       handover, the other four seeds equal to their records) and
+       ``handover_refused``. ``top_handover_l1`` hands a search's peak over at the
+       top level.
    * - The top level costs 360,000 core cycles per simulated millisecond, so a
        200-ms run in both builds does not fit CI.
      - major
@@ -103,7 +106,7 @@ Second review
      - major
      - The replica weights the share of each sample past a chip or BOC edge in
        32nds (NCO rules, "Replica").
-     - The correlator lane cases check the weighted replica bit for bit (``corr_doppler_zero`` and ``corr_model_doppler_zero_wrap`` at zero Doppler). A code-bias run at zero Doppler and several sub-sample delays is not in place yet (known issues).
+     - The correlator lane cases check the weighted replica bit for bit (``corr_doppler_zero`` and ``corr_model_doppler_zero_wrap`` at zero Doppler). ``bias_zero_doppler`` settles the discriminator of the bit-exact correlator model at zero and 2 Hz Doppler over 16 sub-sample delays: worst 0.0018 chip (L1) and 0.0050 chip (L5), where a hard-limited replica gives 0.022 and 0.110 chip. ``top_bias_zero_l1l5`` (``make test-bias``) tracks at zero Doppler with a 0.3-sample delay, bias -0.00028 chip.
    * - A rate resolution of 2^-56 cycle per sample squared rounds a 6 Hz/s^2 jerk
        to zero, a one-cycle error after 1 s that a model with the same widths
        does not see.
@@ -119,7 +122,10 @@ Second review
      - The dechirp time counts from the search start across blocks, and the
        non-coherent address is offset by the code drift implied by the cell's
        bin and rate.
-     - not built yet
+     - The rule is in the acquisition section of the interface specification
+       and in the bit-exact search model. ``acq_l1_rate`` and ``acq_l5_rate``
+       (a residual rate, records bit for bit) exercise it, but no test yet runs
+       the 64-block case of the review, whose drift is large (known issues).
    * - A correction written after a channel stopped was applied to the next
        satellite started on that channel.
      - major
@@ -132,4 +138,5 @@ Second review
      - Powers are shifted right by six bits before non-coherent accumulation,
        coherent cells saturate, and saturations are counted and reported in the
        result record.
-     - not built yet
+     - ``acq_saturate`` (a strong signal: partial-sum and cell saturations
+       counted exactly as the model counts them and reported in the record).
