@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at two levels. Unit testbenches under ``dv/unit`` test
+The block is tested at two levels. Unit testbenches under ``dv/unit`` test
 the units that are hard to reach from the ports, and the top-level testbench
 ``dv/tb/tb_top.sv`` tests the whole block in both builds through its ports
 only. Expected values come from the reference model in ``dv/model`` (see its
