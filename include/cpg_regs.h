@@ -574,9 +574,11 @@
 #define CPG_ACQ_STATE_STOPPING            5u
 
 /* Search status codes */
+#define CPG_SEARCH_OK                     0u
 #define CPG_SEARCH_DATA_LOST              1u
 #define CPG_SEARCH_ASSIST_UNDERRUN        2u
 #define CPG_SEARCH_ABORTED                3u
+#define CPG_SEARCH_REFUSED_LATE           4u
 #define CPG_SEARCH_TIME_BREAK             5u
 
 /* Search results and result table */

@@ -281,7 +281,7 @@ Writing ``START`` to an idle slot's ``CTRL`` starts a search. The slot raises
 its ``slot_enable`` so that ``cpg_pred`` fetches its segments, and it fetches
 its target configuration, the first segment, the first code words and, with
 ``ASSIST_EN``, the first assistance words (arming). The search runs from the
-first sample of block ``S``. It is refused, with status REFUSED_LATE and the
+first sample of block ``S``. It is refused, with status REFUSED_LATE (4) and the
 SEARCH_ERROR interrupt, when the slot's band stream has already reached
 ``m_S`` at the command or reaches it before arming is done. ``START`` to a busy
 slot is ignored.
@@ -319,7 +319,8 @@ Its front end stops at once, a matched-filter pass of the slot in flight runs
 out and is dropped, and the slot is free only when nothing of the search is
 left in either unit. Once the last partial sum has been processed, an abort or
 an error no longer ends the search, which goes on to its record. The status
-codes are those of ``CPG_SEARCH_*``, and aborts, errors and refusals show in
+codes are OK (0), DATA_LOST (1), ASSIST_UNDERRUN (2), ABORTED (3),
+REFUSED_LATE (4) and TIME_BREAK (5), and aborts, errors and refusals show in
 the slot's ``STATUS``.
 
 Result record
