@@ -13,11 +13,6 @@
 `define CPG_TIME_TRAIL 64
 `define CPG_TIME_EVENT_DEPTH 8
 
-// epoch flags (within CPG_EPOCH_FLAGS)
-`define CPG_TIME_EFLAG_TIME_VALID `CPG_EFLAG_TIME_VALID
-`define CPG_TIME_EFLAG_FIRST `CPG_EFLAG_FIRST
-`define CPG_TIME_EFLAG_SKIPPED `CPG_EFLAG_SKIPPED
-
 // register offsets within the region
 `define CPG_TIME_OFFSET_W 8
 `define CPG_TIME_R_CTRL 8'h00
