@@ -13,6 +13,7 @@
 #define CPG_REGION_GEN      0x0700u
 #define CPG_REGION_ACQMF    0x0800u
 #define CPG_REGION_ACQPOST  0x0900u
+#define CPG_REGION_FE_STATS 0x0A00u
 #define CPG_REGION_CHAN     0x0C00u
 #define CPG_REGION_RING     0x1000u
 #define CPG_REGION_TARGET   0x3000u
@@ -68,6 +69,7 @@
 #define CPG_IRQ_EVENT            (1u << 15)
 #define CPG_IRQ_STEER            (1u << 16)
 #define CPG_IRQ_ACQ_SAT          (1u << 17)
+#define CPG_IRQ_FE_STATS         (1u << 18)
 #define CPG_IRQ_MASK             0x000FFFFFu
 
 /* Ring ids; NT is 26 in the L1 build and 38 in the L1/L5 build */
@@ -185,11 +187,39 @@
 #define CPG_FE_DROPPED             (CPG_REGION_FE + 0x14u)
 #define CPG_FE_COUNT_LO            (CPG_REGION_FE + 0x18u)
 #define CPG_FE_COUNT_HI            (CPG_REGION_FE + 0x1Cu)
+#define CPG_FE_STATS_CTRL          (CPG_REGION_FE + 0x20u)
+#define CPG_FE_STATS_HELD          (CPG_REGION_FE + 0x24u)
+#define CPG_FE_STATS_LOST_L1       (CPG_REGION_FE + 0x28u)
+#define CPG_FE_STATS_LOST_L5       (CPG_REGION_FE + 0x2Cu)
 
 #define CPG_FE_CTRL_CAPTURE_EN            0x00000001u
 #define CPG_FE_STATUS_CAPTURING           0x00000001u
 #define CPG_FE_STATUS_CROSSING_RESET      0x00000002u
 #define CPG_FE_STATUS_COUNT_KNOWN         0x00000004u
+#define CPG_FE_STATS_CTRL_EN              0x00000001u
+#define CPG_FE_STATS_CTRL_LOG2_SHIFT      8
+#define CPG_FE_STATS_CTRL_LOG2_MASK       0x00001F00u
+#define CPG_FE_STATS_LOG2_MIN             12u
+#define CPG_FE_STATS_LOG2_MAX             24u
+#define CPG_FE_STATS_HELD_L1              0x00000001u
+#define CPG_FE_STATS_HELD_L5              0x00000002u
+
+/* Front-end statistics bank of band b (0 L1, 1 L5) */
+#define CPG_FE_STATS_STRIDE        0x100u
+#define CPG_FE_STATS(b)            (CPG_REGION_FE_STATS + CPG_FE_STATS_STRIDE * (b))
+#define CPG_FE_STATS_SEQ           0x00u
+#define CPG_FE_STATS_START_LO      0x04u
+#define CPG_FE_STATS_START_HI      0x08u
+#define CPG_FE_STATS_PRESENT       0x0Cu
+#define CPG_FE_STATS_MISSING       0x10u
+#define CPG_FE_STATS_SUM_I         0x14u
+#define CPG_FE_STATS_SUM_Q         0x18u
+#define CPG_FE_STATS_SUM_II        0x1Cu
+#define CPG_FE_STATS_SUM_QQ        0x20u
+#define CPG_FE_STATS_SUM_IQ_LO     0x24u
+#define CPG_FE_STATS_SUM_IQ_HI     0x28u
+#define CPG_FE_STATS_HIST_I(j)     (0x40u + 4u * (j))
+#define CPG_FE_STATS_HIST_Q(j)     (0x80u + 4u * (j))
 
 /* Correlator */
 #define CPG_CORR_OVERRUN_COUNT     (CPG_REGION_CORR + 0x00u)

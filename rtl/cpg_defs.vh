@@ -280,7 +280,7 @@
 `define CPG_IRQ_EVENT 15
 `define CPG_IRQ_STEER 16
 `define CPG_IRQ_ACQ_SAT 17
-`define CPG_IRQ_RESERVED_18 18
+`define CPG_IRQ_FE_STATS 18
 `define CPG_IRQ_RESERVED_19 19
 
 // register regions (byte addresses)
@@ -294,6 +294,7 @@
 `define CPG_REGION_GEN 16'h0700
 `define CPG_REGION_ACQMF 16'h0800
 `define CPG_REGION_ACQPOST 16'h0900
+`define CPG_REGION_FE_STATS 16'h0a00
 `define CPG_REGION_CHAN 16'h0c00
 `define CPG_REGION_RING 16'h1000
 `define CPG_REGION_TARGET 16'h3000

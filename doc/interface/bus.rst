@@ -30,6 +30,8 @@ ignored, so every access is taken as a word access.
      - bus, global and interrupt registers
    * - ``0x0100``, ``0x0200``, ... ``0x0900`` (``0x100`` each)
      - time, fe, corr, loop, meas, pred, gen, acqmf, acqpost
+   * - ``0x0A00`` to ``0x0BFF``
+     - fe, statistics banks (L1 at ``0x0A00``, L5 at ``0x0B00``)
    * - ``0x0C00`` to ``0x0FFF``
      - chan
    * - ``0x1000`` to ``0x2FFF``
@@ -42,7 +44,7 @@ ignored, so every access is taken as a word access.
      - loop, per channel (64 bytes each)
    * - ``0x7000`` to ``0x7FFF``
      - corr, per channel (32 bytes each)
-   * - ``0x0A00`` to ``0x0BFF`` and ``0x8000`` to ``0xFFFF``
+   * - ``0x8000`` to ``0xFFFF``
      - unmapped, SLVERR from the bus
 
 AXI4-Lite slave
@@ -213,12 +215,12 @@ numbers are:
      - ``ACQ_SAT``
    * - 8
      - ``MEAS_RECORD``
-     - 18, 19
-     - reserved
+     - 18
+     - ``FE_STATS``
    * - 9
      - ``MEAS_DROP``
-     -
-     -
+     - 19
+     - reserved
 
 A global register write takes effect on the clock edge at which ``BVALID``
 rises. A read returns the value held just before the edge at which ``RVALID``

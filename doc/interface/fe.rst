@@ -153,9 +153,10 @@ Reset rules
    * - ``fe_rst_n`` alone
      - count back to 0, capture waits for the synchronized ``CAPTURE_EN``,
        ``FE_DROPPED`` cleared, FIFO cleared, PPS and event stages cleared. The
-       first entry after it carries the restart flag.
+       first entry after it carries the restart flag, which drops the
+       statistics window in progress.
    * - ``rst_n`` alone
-     - registers, counters and stream state cleared, FIFO cleared, PPS target
+     - registers, counters, statistics and stream state cleared, FIFO cleared, PPS target
        in the ``fe_clk`` domain cleared. The fe side keeps counting and drops
        entries until the FIFO is out of reset. The stream resumes from the
        count of the first entry read.
@@ -212,14 +213,24 @@ nothing. The counters wrap at 2^32.
      - ``FE_COUNT_HI``
      - RO
      - high word latched by the last ``FE_COUNT_LO`` read
-   * - ``0x40`` to ``0x7F``
-     - I/Q statistics
-     - 
-     - reserved, not built (error)
-   * - ``0x80`` to ``0xFF``
-     - amplitude histogram
-     - 
-     - reserved, not built (error)
+   * - ``0x20``
+     - ``FE_STATS_CTRL``
+     - RW
+     - bit 0 ``STATS_EN``, bits 12:8 ``STATS_LOG2`` (window of 2^k band
+       samples, k from 12 to 24), reset value ``0x00000C00``
+   * - ``0x24``
+     - ``FE_STATS_HELD``
+     - RW1C
+     - bit b set while the bank of band b holds a window, writing 1 releases
+       it (bit 0 L1, bit 1 L5)
+   * - ``0x28``
+     - ``FE_STATS_LOST_L1``
+     - RO
+     - L1 windows lost because the bank was held, cleared by ``rst_n``
+   * - ``0x2C``
+     - ``FE_STATS_LOST_L5``
+     - RO
+     - the same for L5, always 0 in the L1 build
 
 ``FE_DROPPED`` crosses from the ``fe_clk`` domain as a Gray code and lags the
 true value by a few cycles.
@@ -228,4 +239,131 @@ Interrupt
 ~~~~~~~~~
 
 ``FE_LOSS`` pulses for every count that the core fills for a gap and for every
-entry with a missing sample on any band of the build.
+entry with a missing sample on any band of the build. ``FE_STATS`` pulses once
+for every window copied into a bank.
+
+I/Q statistics and amplitude histogram
+--------------------------------------
+
+The gain loop in flight software sets the RF gain from the statistics of the
+band samples, and reads DC offset and I/Q imbalance from them. Every band of
+the build has its own set. They are formed on the core side from the counts of
+the crossing, one count per ``clk`` cycle at most, so they see exactly the
+samples that the tracking streams see, and nothing on the sample path waits on
+them. They work on the 4-bit band samples before any decimation, with the
+level ``2c + 1`` of each code ``c``.
+
+Windows
+~~~~~~~
+
+A window is 2^k consecutive counts, aligned so that its first count is a
+multiple of 2^k, with k set by ``STATS_LOG2``. Software therefore knows exactly
+which samples a window covers from its start count. For each band and window
+the unit accumulates:
+
+* the number of samples present, and the number missing;
+* the sums of I, of Q, of I^2, of Q^2 and of I*Q over the samples present;
+* a histogram of the 16 codes of I and of the 16 codes of Q.
+
+A sample is missing on a band when it arrived with ``valid`` low on that band,
+or when its count was filled by the core for a gap (a FIFO overflow or a
+dropped entry). A missing sample adds to the missing count only, so
+present + missing is always 2^k for a completed window.
+
+Accumulation starts when ``STATS_EN`` is set. Every accepted write of
+``FE_STATS_CTRL`` restarts it: the window in progress is dropped, the sequence
+number starts again at 0, and the first window is the first aligned window
+whose first count reaches the statistics after the write. A write with
+``STATS_LOG2`` outside 12 to 24 answers with an error and changes nothing.
+Clearing ``STATS_EN`` stops accumulation and drops the window in progress. The
+banks, ``FE_STATS_HELD`` and the lost counters are left as they are.
+
+Banks, hold and release
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each band has one read bank. A window completes when the statistics see its
+last count. Every completed window gets the next sequence number (0 for the
+first after a reset or a control write), whether it is kept or lost.
+
+* If the band's bit in ``FE_STATS_HELD`` is clear, the window is copied into
+  the bank with its start count and sequence number, the bit is set and
+  ``FE_STATS`` pulses. This happens at most 8 ``clk`` cycles after the window's
+  last count reaches the core.
+* If the bit is set, software still holds the bank. The window is dropped,
+  never mixed into the bank, and the band's lost counter advances.
+* When a window completes on the same edge as the write that releases its
+  bank, the window is copied and the bit stays set.
+
+Software reads a bank after the interrupt or after seeing its bit set, and
+releases it by writing 1 to the bit. The bank never changes while its bit is
+set. A bank that is not held can be overwritten at any time.
+
+Resets and gaps
+~~~~~~~~~~~~~~~
+
+* ``rst_n`` clears everything: control, banks, ``FE_STATS_HELD``, the lost
+  counters, the window in progress and the sequence number.
+* ``fe_rst_n`` alone restarts the count, and the core sees the restart flag.
+  The window in progress is dropped without a sequence number, and
+  accumulation resumes with the first aligned window at or after the restart
+  sample. Banks and ``FE_STATS_HELD`` are kept.
+* A FIFO overflow only shows as counts filled for the gap, which are missing
+  samples. The window goes on and completes normally.
+
+Bank registers
+~~~~~~~~~~~~~~
+
+The bank of L1 is at ``0x0A00`` and the bank of L5 at ``0x0B00``. In the L1
+build the L5 bank answers every access with an error. Every bank register is
+read-only, and reads answer within four cycles. Sums are two's complement
+where signed. The widths hold a full window of 2^24 samples without wrapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Contents
+   * - ``0x00``
+     - ``STATS_SEQ``
+     - sequence number of the window
+   * - ``0x04``
+     - ``STATS_START_LO``
+     - count of the window's first sample, bits 31:0
+   * - ``0x08``
+     - ``STATS_START_HI``
+     - bits 63:32 of that count
+   * - ``0x0C``
+     - ``STATS_PRESENT``
+     - samples present
+   * - ``0x10``
+     - ``STATS_MISSING``
+     - samples missing
+   * - ``0x14``
+     - ``STATS_SUM_I``
+     - sum of I levels, signed
+   * - ``0x18``
+     - ``STATS_SUM_Q``
+     - sum of Q levels, signed
+   * - ``0x1C``
+     - ``STATS_SUM_II``
+     - sum of I^2, unsigned
+   * - ``0x20``
+     - ``STATS_SUM_QQ``
+     - sum of Q^2, unsigned
+   * - ``0x24``
+     - ``STATS_SUM_IQ_LO``
+     - sum of I*Q, bits 31:0 of a 64-bit signed value
+   * - ``0x28``
+     - ``STATS_SUM_IQ_HI``
+     - bits 63:32 of that value (sign extension above bit 32)
+   * - ``0x40`` + 4j
+     - ``STATS_HIST_I`` j
+     - samples present whose I code is j - 8 (level 2j - 15), j from 0 to 15
+   * - ``0x80`` + 4j
+     - ``STATS_HIST_Q`` j
+     - the same for Q
+
+Every other offset of a bank answers with an error. For example, with
+``STATS_LOG2 = 16`` the window that starts at count 0x30000 ends at 0x3FFFF,
+and an I code of -8 (level -15) counts in ``STATS_HIST_I`` 0 at ``0x0A40``.

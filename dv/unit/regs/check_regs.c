@@ -10,6 +10,9 @@ _Static_assert(CPG_RING(CPG_RING_ACQ_MAP(1)) + CPG_RING_STATUS == 0x2078u, "STAT
 /* Unit regions */
 _Static_assert(CPG_TIME_CHANGE_CMD == 0x0158u, "CHANGE_CMD");
 _Static_assert(CPG_FE_COUNT_HI == 0x021Cu, "FE_COUNT_HI");
+_Static_assert(CPG_FE_STATS_LOST_L5 == 0x022Cu, "FE_STATS_LOST_L5");
+_Static_assert(CPG_FE_STATS(0) + CPG_FE_STATS_HIST_I(0) == 0x0A40u, "STATS_HIST_I 0 of L1");
+_Static_assert(CPG_FE_STATS(1) + CPG_FE_STATS_HIST_Q(15) == 0x0BBCu, "STATS_HIST_Q 15 of L5");
 _Static_assert(CPG_CORR_LANE_CYCLES(3) == 0x033Cu, "LANE_CYCLES of lane 3");
 _Static_assert(CPG_LOOP_FETCH_ERRORS == 0x0440u, "FETCH_ERRORS");
 _Static_assert(CPG_MEAS_RECORD_BEATS == 0x0518u, "RECORD_BEATS");
