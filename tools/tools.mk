@@ -11,6 +11,10 @@ SIM_TEAM_RUN      = poppy sim --timescale 1ns/1ps -F {files} --top {top} --seed 
 SIM_TEAM_REFUSED  = ^refused
 SIM_TEAM_ERRORS   = ^(ERROR|FATAL):
 
+# Random register values at the start of a team simulator run, for one module
+# and its children: $(call SIM_RANDOM_START,seed,module) in a test's plusargs
+SIM_RANDOM_START  = --two-state=random:$(1) --two-state-module $(2)
+
 # A test may also name the team simulator itself
 SIM_POPPY_RUN     = $(SIM_TEAM_RUN)
 SIM_POPPY_REFUSED = $(SIM_TEAM_REFUSED)
