@@ -8,25 +8,25 @@ model_selftest_SEED := 1
 TESTS += top_smoke_l1
 top_smoke_l1_FILES := dv/tb/files_l1.f
 top_smoke_l1_TOP := tb_top
-top_smoke_l1_ARGS := +test=smoke +reset_sync_edges=2 --two-state=random:11 --two-state-module cpg_top_l1
+top_smoke_l1_ARGS := +test=smoke +reset_sync_edges=2 $(call SIM_RANDOM_START,11,cpg_top_l1)
 top_smoke_l1_SEED := 1
 
 TESTS += top_smoke_l1l5
 top_smoke_l1l5_FILES := dv/tb/files_l1l5.f
 top_smoke_l1l5_TOP := tb_top
-top_smoke_l1l5_ARGS := +test=smoke +reset_sync_edges=2 --two-state=random:12 --two-state-module cpg_top_l1l5
+top_smoke_l1l5_ARGS := +test=smoke +reset_sync_edges=2 $(call SIM_RANDOM_START,12,cpg_top_l1l5)
 top_smoke_l1l5_SEED := 2
 
 TESTS += top_resets_l1
 top_resets_l1_FILES := dv/tb/files_l1.f
 top_resets_l1_TOP := tb_top
-top_resets_l1_ARGS := +test=resets +reset_sync_edges=2 +rounds=4 --two-state=random:13 --two-state-module cpg_top_l1
+top_resets_l1_ARGS := +test=resets +reset_sync_edges=2 +rounds=4 $(call SIM_RANDOM_START,13,cpg_top_l1)
 top_resets_l1_SEED := 4
 
 TESTS += top_resets_l1l5
 top_resets_l1l5_FILES := dv/tb/files_l1l5.f
 top_resets_l1l5_TOP := tb_top
-top_resets_l1l5_ARGS := +test=resets +reset_sync_edges=2 +rounds=4 --two-state=random:14 --two-state-module cpg_top_l1l5
+top_resets_l1l5_ARGS := +test=resets +reset_sync_edges=2 +rounds=4 $(call SIM_RANDOM_START,14,cpg_top_l1l5)
 top_resets_l1l5_SEED := 5
 
 # Tracking, records and error cases

@@ -52,5 +52,5 @@ bus_dma_mixed_verilator_SIM := verilator
 TESTS += bus_dma_mixed_random_state
 bus_dma_mixed_random_state_FILES := dv/unit/bus/files.f
 bus_dma_mixed_random_state_TOP := tb_bus
-bus_dma_mixed_random_state_ARGS := +test=dma_mixed --two-state=random:9 --two-state-module cpg_bus
+bus_dma_mixed_random_state_ARGS := +test=dma_mixed $(call SIM_RANDOM_START,9,cpg_bus)
 bus_dma_mixed_random_state_SEED := 9
