@@ -3,7 +3,7 @@
 `define CPG_TIME_DEFS_VH
 
 // one second of nominal samples, with 32 fraction bits
-`define CPG_TIME_SECOND 58'd175750873989120000
+`define CPG_TIME_SECOND 58'd175750061752320000
 `define CPG_TIME_RATE_ONE 58'h100000000
 
 // look-ahead window and trailing distance, in counts

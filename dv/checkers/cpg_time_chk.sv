@@ -34,7 +34,7 @@ module cpg_time_chk (
     input [63:0] change_before
 );
 
-  localparam logic [57:0] SECOND = 58'd175750873989120000;
+  localparam logic [57:0] SECOND = 58'd40920000 << 32;
 
   // Register port
   logic reg_open;

@@ -7,8 +7,8 @@ module tb_time #(
 
   localparam [15:0] BASE = 16'h0100;
   localparam longint CYCLE_LIMIT = 6_000_000;
-  localparam logic [127:0] SECOND = 128'd175750873989120000;
   localparam longint SAMPLES_PER_SECOND = 40920000;
+  localparam logic [127:0] SECOND = 128'(SAMPLES_PER_SECOND) << 32;
   localparam logic [127:0] ONE = 128'h1_0000_0000;
 
   logic clk = 1'b0;
