@@ -240,7 +240,9 @@ Interrupt
 
 ``FE_LOSS`` pulses for every count that the core fills for a gap and for every
 entry with a missing sample on any band of the build. ``FE_STATS`` pulses once
-for every window copied into a bank.
+for every edge at which windows are copied into banks. Both bands of the L1/L5
+build complete their windows together, so two copies on one edge give one
+pulse.
 
 I/Q statistics and amplitude histogram
 --------------------------------------
@@ -273,8 +275,9 @@ present + missing is always 2^k for a completed window.
 Accumulation starts when ``STATS_EN`` is set. Every accepted write of
 ``FE_STATS_CTRL`` restarts it: the window in progress is dropped, the sequence
 number starts again at 0, and the first window is the first aligned window
-whose first count reaches the statistics after the write. A write with
-``STATS_LOG2`` outside 12 to 24 answers with an error and changes nothing.
+whose first count reaches the statistics after the write. A window whose last
+count reaches the statistics on the edge of the write is dropped too. A write
+with ``STATS_LOG2`` outside 12 to 24 answers with an error and changes nothing.
 Clearing ``STATS_EN`` stops accumulation and drops the window in progress. The
 banks, ``FE_STATS_HELD`` and the lost counters are left as they are.
 
@@ -283,16 +286,17 @@ Banks, hold and release
 
 Each band has one read bank. A window completes when the statistics see its
 last count. Every completed window gets the next sequence number (0 for the
-first after a reset or a control write), whether it is kept or lost.
+first after a reset or a control write), whether it is kept or lost. The
+window's sums are ready a few cycles later, at most 8 ``clk`` cycles after its
+last count reaches the core, and on that edge the band's bit in
+``FE_STATS_HELD`` decides what happens to it.
 
-* If the band's bit in ``FE_STATS_HELD`` is clear, the window is copied into
-  the bank with its start count and sequence number, the bit is set and
-  ``FE_STATS`` pulses. This happens at most 8 ``clk`` cycles after the window's
-  last count reaches the core.
+* If the bit is clear, the window is copied into the bank with its start count
+  and sequence number, the bit is set and ``FE_STATS`` pulses.
 * If the bit is set, software still holds the bank. The window is dropped,
   never mixed into the bank, and the band's lost counter advances.
-* When a window completes on the same edge as the write that releases its
-  bank, the window is copied and the bit stays set.
+* When the write that releases the bank is accepted on the edge at which the
+  window is ready, the window is copied and the bit stays set.
 
 Software reads a bank after the interrupt or after seeing its bit set, and
 releases it by writing 1 to the bit. The bank never changes while its bit is
