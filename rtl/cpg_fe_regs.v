@@ -27,32 +27,48 @@ module cpg_fe_regs #(
     input [`CPG_COUNT_W-1:0] count,
     input                    missing_l1,
     input                    missing_l5,
-    input                    gap_fill
+    input                    gap_fill,
+
+    // statistics control and status
+    output                            stats_enable,
+    output [`CPG_FE_STATS_LOG2_W-1:0] stats_log2,
+    output                            stats_restart,
+    output [ `CPG_FE_STATS_BANDS-1:0] stats_release,
+    input  [ `CPG_FE_STATS_BANDS-1:0] stats_held,
+    input  [                    31:0] stats_lost_l1,
+    input  [                    31:0] stats_lost_l5
 );
 
-  reg         capture_enable_reg;
-  reg  [31:0] missing_l1_reg;
-  reg  [31:0] missing_l5_reg;
-  reg  [31:0] gap_reg;
-  reg  [31:0] dropped_reg;
-  reg  [31:0] count_hi_reg;
+  reg                             capture_enable_reg;
+  reg  [                    31:0] missing_l1_reg;
+  reg  [                    31:0] missing_l5_reg;
+  reg  [                    31:0] gap_reg;
+  reg  [                    31:0] dropped_reg;
+  reg  [                    31:0] count_hi_reg;
+  reg                             stats_enable_reg;
+  reg  [`CPG_FE_STATS_LOG2_W-1:0] stats_log2_reg;
 
-  reg         rsp_valid_reg;
-  reg  [31:0] rsp_rdata_reg;
-  reg         rsp_error_reg;
+  reg                             rsp_valid_reg;
+  reg  [                    31:0] rsp_rdata_reg;
+  reg                             rsp_error_reg;
 
-  wire        capturing;
-  wire [31:0] dropped_gray;
-  wire [31:0] dropped_bin;
-  wire [ 7:0] offset;
-  reg  [31:0] read_data;
-  reg         mapped;
-  reg         writable;
+  wire                            capturing;
+  wire [                    31:0] dropped_gray;
+  wire [                    31:0] dropped_bin;
+  wire [                     7:0] offset;
+  reg  [                    31:0] read_data;
+  reg                             mapped;
+  reg                             writable;
+  wire [`CPG_FE_STATS_LOG2_W-1:0] write_log2;
+  wire                            write_log2_ok;
+  wire                            write_stats_ctrl;
+  wire                            write_stats_held;
 
-  // The bus decodes the region, and FE_CTRL has a single bit
+  // The caller decodes the region, and the writable fields are narrow
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 7:0] unused_region = reg_req_addr[15:8];
-  wire [30:0] unused_wdata = reg_req_wdata[31:1];
+  wire [                     7:0] unused_region = reg_req_addr[15:8];
+  wire [                    18:0] unused_wdata_high = reg_req_wdata[31:13];
+  wire [                     5:0] unused_wdata_low = reg_req_wdata[7:2];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // crossings
@@ -110,6 +126,9 @@ module cpg_fe_regs #(
 
   // decode
   assign offset = reg_req_addr[`CPG_FE_OFFSET_W-1:0];
+  assign write_log2 = reg_req_wdata[`CPG_FE_STATS_LOG2];
+  assign write_log2_ok = (write_log2 >= `CPG_FE_STATS_LOG2_MIN) &
+      (write_log2 <= `CPG_FE_STATS_LOG2_MAX);
 
   always @(*) begin
     read_data = 32'd0;
@@ -131,14 +150,33 @@ module cpg_fe_regs #(
       `CPG_FE_R_DROPPED: read_data = dropped_reg;
       `CPG_FE_R_COUNT_LO: read_data = count[31:0];
       `CPG_FE_R_COUNT_HI: read_data = count_hi_reg;
+      `CPG_FE_R_STATS_CTRL: begin
+        read_data[`CPG_FE_STATS_EN] = stats_enable_reg;
+        read_data[`CPG_FE_STATS_LOG2] = stats_log2_reg;
+        writable = write_log2_ok;
+      end
+      `CPG_FE_R_STATS_HELD: begin
+        read_data[`CPG_FE_STATS_BANDS-1:0] = stats_held;
+        writable = 1'b1;
+      end
+      `CPG_FE_R_STATS_LOST_L1: read_data = stats_lost_l1;
+      `CPG_FE_R_STATS_LOST_L5: read_data = (L5_EN != 0) ? stats_lost_l5 : 32'd0;
       default: mapped = 1'b0;
     endcase
   end
+
+  // A rejected control write changes nothing, and the accepted one restarts
+  // the statistics on the same edge.
+  assign write_stats_ctrl = reg_req_valid & reg_req_write & (offset == `CPG_FE_R_STATS_CTRL) &
+      write_log2_ok;
+  assign write_stats_held = reg_req_valid & reg_req_write & (offset == `CPG_FE_R_STATS_HELD);
 
   // access
   always @(posedge clk) begin
     if (!rst_n) begin
       capture_enable_reg <= 1'b0;
+      stats_enable_reg   <= 1'b0;
+      stats_log2_reg     <= `CPG_FE_STATS_LOG2_RESET;
       count_hi_reg       <= 32'd0;
       rsp_valid_reg      <= 1'b0;
       rsp_rdata_reg      <= 32'd0;
@@ -151,6 +189,10 @@ module cpg_fe_regs #(
         if (reg_req_write & (offset == `CPG_FE_R_CTRL)) begin
           capture_enable_reg <= reg_req_wdata[`CPG_FE_CTRL_CAPTURE];
         end
+        if (write_stats_ctrl) begin
+          stats_enable_reg <= reg_req_wdata[`CPG_FE_STATS_EN];
+          stats_log2_reg   <= write_log2;
+        end
         if (!reg_req_write & (offset == `CPG_FE_R_COUNT_LO)) begin
           count_hi_reg <= count[63:32];
         end
@@ -158,9 +200,14 @@ module cpg_fe_regs #(
     end
   end
 
-  assign reg_rsp_valid  = rsp_valid_reg;
-  assign reg_rsp_rdata  = rsp_rdata_reg;
-  assign reg_rsp_error  = rsp_error_reg;
+  assign reg_rsp_valid = rsp_valid_reg;
+  assign reg_rsp_rdata = rsp_rdata_reg;
+  assign reg_rsp_error = rsp_error_reg;
   assign capture_enable = capture_enable_reg;
+  assign stats_enable = stats_enable_reg;
+  assign stats_log2 = stats_log2_reg;
+  assign stats_restart = write_stats_ctrl;
+  assign stats_release  = write_stats_held ?
+      (reg_req_wdata[`CPG_FE_STATS_BANDS-1:0] & {(L5_EN != 0), 1'b1}) : {`CPG_FE_STATS_BANDS{1'b0}};
 
 endmodule

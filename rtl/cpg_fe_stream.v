@@ -29,6 +29,11 @@ module cpg_fe_stream #(
     output [`CPG_L5_SAMPLE_W-1:0] l5_stream_q,
     output                        l5_stream_ok,
 
+    // L1 level of each count, for the statistics
+    output                        l1_band_ok,
+    output [`CPG_L5_SAMPLE_W-1:0] l1_band_i,
+    output [`CPG_L5_SAMPLE_W-1:0] l1_band_q,
+
     output                    count_valid,
     output [`CPG_COUNT_W-1:0] count,
     output                    count_known,
@@ -230,6 +235,10 @@ module cpg_fe_stream #(
       assign l5_stream_ok    = 1'b0;
     end
   endgenerate
+
+  assign l1_band_ok  = band_l1_ok_reg;
+  assign l1_band_i   = band_l1_i_reg;
+  assign l1_band_q   = band_l1_q_reg;
 
   assign count_valid = band_valid_reg;
   assign count       = band_count_reg;

@@ -41,6 +41,9 @@ cpg_fe_capture.v
 cpg_fe_event.v
 cpg_fe_pps.v
 cpg_fe_regs.v
+cpg_fe_stats.v
+cpg_fe_stats_acc.v
+cpg_fe_stats_band.v
 cpg_fe_stream.v
 cpg_fifo_async.v
 cpg_fifo_sync.v

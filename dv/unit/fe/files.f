@@ -4,6 +4,9 @@
 ../../../rtl/cpg_fe_capture.v
 ../../../rtl/cpg_fe_stream.v
 ../../../rtl/cpg_fe_regs.v
+../../../rtl/cpg_fe_stats.v
+../../../rtl/cpg_fe_stats_acc.v
+../../../rtl/cpg_fe_stats_band.v
 ../../../rtl/cpg_fe_pps.v
 ../../../rtl/cpg_fe_event.v
 ../../../rtl/cpg_fe.v
