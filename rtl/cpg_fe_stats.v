@@ -1,11 +1,10 @@
 // I/Q statistics and amplitude histogram of the band samples.
 //
-// We watch every count that leaves the stream builder and decide per count
-// whether it opens, continues or closes a window. Counts are gapless between
-// restarts, so the low k bits of the count are enough to find the window edges.
-// The flags go to one cpg_fe_stats_band per band, which accumulates and fills
-// its bank, and the shared sequence number and start count are latched at each
-// completion. Bank reads go through a three-stage pipeline.
+// We look at every count leaving the stream builder and decide whether it
+// opens, continues or closes a window. Counts are gapless between restarts, so
+// the low k bits of the count find the window edges without a wide compare.
+// The flags go to one cpg_fe_stats_band per band, and the sequence number and
+// start count of each completed window are latched here for the copy.
 `include "cpg_defs.vh"
 `include "cpg_fe_defs.vh"
 

@@ -1,12 +1,12 @@
 // Statistics of one band: window accumulation, read bank, hold bit and lost
 // counter.
 //
-// The band sample of each count is turned into its terms (levels, squares, the
-// I*Q product and the histogram bins) in the first stage, and the window flags
-// from cpg_fe_stats arrive with it. The second stage accumulates. On the edge
-// after the last count has been added the sums are complete, and we either copy
-// them into the bank or, while software still holds the bank, count the window
-// as lost. A release written on that edge frees the bank in time for the copy.
+// Each count's band sample becomes its terms (levels, squares, the I*Q product
+// and the histogram bins) in the first stage, next to the window flags from
+// cpg_fe_stats, and the second stage accumulates. On the edge after the last
+// addition the sums are complete, and we copy them into the bank unless
+// software still holds it, in which case the window is lost. A release written
+// on that same edge frees the bank in time for the copy.
 `include "cpg_defs.vh"
 `include "cpg_fe_defs.vh"
 
