@@ -27,6 +27,7 @@ module cpg_fe_chk #(
     input        fe_restart,
 
     input        reg_req_valid,
+    input [15:0] reg_req_addr,
     input        reg_rsp_valid,
     input [19:0] irq_event,
 
@@ -172,9 +173,14 @@ module cpg_fe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) reg_req_valid |-> ##[1:64] reg_rsp_valid)
   else $error("register request not answered");
 
+  bank_read_in_four :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_req_valid && reg_req_addr[11] |-> ##[1:4] reg_rsp_valid)
+  else $error("statistics bank access not answered within four cycles");
+
   irq_own_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) (irq_event & ~20'h00002) == 0)
-  else $error("interrupt outside FE_LOSS");
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_event & ~20'h40002) == 0)
+  else $error("interrupt outside FE_LOSS and FE_STATS");
 
   // PPS request handshake
   pps_req_held :
@@ -210,10 +216,207 @@ bind cpg_fe cpg_fe_chk #(
     .count            (count),
     .fe_restart       (fe_restart),
     .reg_req_valid    (reg_req_valid),
+    .reg_req_addr     (reg_req_addr),
     .reg_rsp_valid    (reg_rsp_valid),
     .irq_event        (irq_event),
     .pps_req_valid    (pps_req_valid),
     .pps_req_ready    (pps_req_ready),
     .pps_req_count    (pps_req_count),
     .pps_req_width    (pps_req_width)
+);
+
+// Window control of the statistics: every window is 2^k counts long, the
+// sequence number goes up by one per completed window, and the interrupt
+// follows the copies.
+module cpg_fe_stats_chk (
+    input        clk,
+    input        rst_n,
+    input        stats_restart,
+    input [ 4:0] stats_log2,
+    input        win_valid_reg,
+    input        win_first_reg,
+    input        win_last_reg,
+    input [31:0] done_seq_reg,
+    input [ 1:0] copied,
+    input        stats_irq
+);
+
+  logic        open;
+  logic [ 4:0] open_log2;
+  logic [31:0] length;
+  logic [31:0] next_seq;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open     <= 1'b0;
+      next_seq <= 32'd0;
+    end else begin
+      if (win_valid_reg && win_first_reg) begin
+        open      <= !win_last_reg;
+        open_log2 <= stats_log2;
+        length    <= 32'd1;
+      end else if (win_valid_reg) begin
+        length <= length + 1;
+        if (win_last_reg) open <= 1'b0;
+      end
+      if (stats_restart) begin
+        next_seq <= 32'd0;
+      end else if (win_valid_reg && win_last_reg) begin
+        next_seq <= next_seq + 1;
+      end
+    end
+  end
+
+  window_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_valid_reg && win_last_reg && !win_first_reg |-> open && length + 1 == 32'd1 << open_log2)
+  else $error("window of %0d counts closed, k = %0d", length + 1, open_log2);
+
+  window_log2_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_valid_reg && win_first_reg |-> stats_log2 >= 5'd12 && stats_log2 <= 5'd24)
+  else $error("window opened with k = %0d", stats_log2);
+
+  no_window_without_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_valid_reg && !win_first_reg |-> open)
+  else $error("count accumulated outside a window");
+
+  seq_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_valid_reg && win_last_reg |-> done_seq_reg == next_seq)
+  else
+    $error(
+        "window completed with sequence number %0d, expected %0d",
+        $sampled(done_seq_reg),
+        $sampled(next_seq)
+    );
+
+  irq_per_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) stats_irq == |copied)
+  else $error("FE_STATS pulse does not match the copies");
+
+endmodule
+
+// One band's bank: the bank never changes while it is held, a copy holds a
+// full window, and each copy gives one pulse.
+module cpg_fe_stats_band_chk (
+    input        clk,
+    input        rst_n,
+    input        win_valid,
+    input        win_first,
+    input        win_last,
+    input        ready_reg,
+    input        release_bank,
+    input        held_reg,
+    input        keep,
+    input        copied_reg,
+    input [24:0] present_reg,
+    input [24:0] missing_reg,
+    input [31:0] bank_seq_reg,
+    input [63:0] bank_start_reg,
+    input [24:0] bank_present_reg,
+    input [24:0] bank_missing_reg,
+    input [28:0] bank_sum_i_reg,
+    input [28:0] bank_sum_q_reg,
+    input [31:0] bank_sum_ii_reg,
+    input [31:0] bank_sum_qq_reg,
+    input [32:0] bank_sum_iq_reg
+);
+
+  logic [31:0] length;
+  logic [31:0] window_length;
+
+  always @(posedge clk) begin
+    if (win_valid) begin
+      length <= win_first ? 32'd1 : length + 1;
+      if (win_last) window_length <= win_first ? 32'd1 : length + 1;
+    end
+  end
+
+  logic [300:0] bank;
+  assign bank = {
+    bank_seq_reg,
+    bank_start_reg,
+    bank_present_reg,
+    bank_missing_reg,
+    bank_sum_i_reg,
+    bank_sum_q_reg,
+    bank_sum_ii_reg,
+    bank_sum_qq_reg,
+    bank_sum_iq_reg
+  };
+
+  held_bank_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_reg && !release_bank |=> $stable(bank) && held_reg)
+  else $error("held bank changed");
+
+  held_no_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) held_reg && !release_bank |-> !keep)
+  else $error("window copied into a held bank");
+
+  copy_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_reg && (!held_reg || release_bank) |-> keep)
+  else $error("window ready with a free bank but not copied");
+
+  copy_is_full_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      keep |-> 32'(present_reg) + 32'(missing_reg) == window_length
+          && window_length >= 32'd4096 && window_length <= 32'd16777216
+          && (window_length & (window_length - 1)) == 0)
+  else $error("copy of %0d present and %0d missing, window of %0d counts", present_reg,
+              missing_reg, window_length);
+
+  banked_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      keep |=> held_reg && 32'(bank_present_reg) + 32'(bank_missing_reg) == $past(window_length))
+  else $error("bank after a copy holds %0d + %0d", bank_present_reg, bank_missing_reg);
+
+  one_pulse_per_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) keep |=> copied_reg)
+  else $error("copy without FE_STATS pulse");
+
+  no_pulse_without_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) copied_reg |-> $past(keep))
+  else $error("FE_STATS pulse without a copy");
+
+endmodule
+
+bind cpg_fe_stats cpg_fe_stats_chk u_cpg_fe_stats_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .stats_restart(stats_restart),
+    .stats_log2   (stats_log2),
+    .win_valid_reg(win_valid_reg),
+    .win_first_reg(win_first_reg),
+    .win_last_reg (win_last_reg),
+    .done_seq_reg (done_seq_reg),
+    .copied       (copied),
+    .stats_irq    (stats_irq)
+);
+
+bind cpg_fe_stats_band cpg_fe_stats_band_chk u_cpg_fe_stats_band_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .win_valid       (win_valid),
+    .win_first       (win_first),
+    .win_last        (win_last),
+    .ready_reg       (ready_reg),
+    .release_bank    (release_bank),
+    .held_reg        (held_reg),
+    .keep            (keep),
+    .copied_reg      (copied_reg),
+    .present_reg     (present_reg),
+    .missing_reg     (missing_reg),
+    .bank_seq_reg    (bank_seq_reg),
+    .bank_start_reg  (bank_start_reg),
+    .bank_present_reg(bank_present_reg),
+    .bank_missing_reg(bank_missing_reg),
+    .bank_sum_i_reg  (bank_sum_i_reg),
+    .bank_sum_q_reg  (bank_sum_q_reg),
+    .bank_sum_ii_reg (bank_sum_ii_reg),
+    .bank_sum_qq_reg (bank_sum_qq_reg),
+    .bank_sum_iq_reg (bank_sum_iq_reg)
 );
