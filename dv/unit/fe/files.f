@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+.
 ../../../rtl/cpg_sync.v
 ../../../rtl/cpg_fifo_async.v
 ../../../rtl/cpg_fe_capture.v

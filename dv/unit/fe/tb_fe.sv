@@ -154,6 +154,10 @@ module tb_fe #(
   int l5_missing_driven = 0;
   bit capture_started = 1'b0;
 
+  // Each fe reset release starts an epoch; epoch_edge0 is its edge of count 0
+  int fe_epoch = 0;
+  longint epoch_edge0[int];
+
   always @(posedge fe_clk) begin
     sample_t s;
     s.l1_valid = ($urandom_range(99) >= drop_pct);
@@ -263,12 +267,19 @@ module tb_fe #(
   // -------------------------------------------------------------------------
   // Register access
   // -------------------------------------------------------------------------
+  int last_wait_cycles = 0;
+
   task automatic reg_access(input bit write, input [7:0] offset, input [31:0] wdata,
                             output [31:0] rdata, output bit error);
+    reg_access_at(write, BASE + {8'd0, offset}, wdata, rdata, error);
+  endtask
+
+  task automatic reg_access_at(input bit write, input [15:0] addr, input [31:0] wdata,
+                               output [31:0] rdata, output bit error);
     int wait_cycles;
     reg_req_valid <= 1'b1;
     reg_req_write <= write;
-    reg_req_addr  <= BASE + {8'd0, offset};
+    reg_req_addr  <= addr;
     reg_req_wdata <= wdata;
     @(posedge clk);
     reg_req_valid <= 1'b0;
@@ -281,6 +292,7 @@ module tb_fe #(
         break;
       end
     end while (!reg_rsp_valid);
+    last_wait_cycles = wait_cycles;
     rdata = reg_rsp_rdata;
     error = reg_rsp_error;
   endtask
@@ -316,6 +328,8 @@ module tb_fe #(
     @(posedge fe_clk);
     fe_rst_n <= 1'b1;
     edge0_next = fe_edge + 1 + 3;
+    fe_epoch++;
+    epoch_edge0[fe_epoch] = edge0_next;
   endtask
 
   task automatic fe_reset_pulse(input int cycles);
@@ -418,7 +432,7 @@ module tb_fe #(
     // register map rules
     expect_error(1'b1, 8'h04);
     expect_error(1'b1, 8'h18);
-    expect_error(1'b0, 8'h20);
+    expect_error(1'b0, 8'h30);
     expect_error(1'b0, 8'h40);
     expect_error(1'b0, 8'h80);
     expect_error(1'b1, 8'hfc);
@@ -569,6 +583,8 @@ module tb_fe #(
     end
   endtask
 
+  `include "tb_fe_stats.svh"
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "traffic";
@@ -579,6 +595,9 @@ module tb_fe #(
       "core_reset": test_core_reset();
       "pps": test_pps();
       "event": test_event();
+      "stats_windows": test_stats_windows();
+      "stats_hold": test_stats_hold();
+      "stats_resets": test_stats_resets();
       default: fail($sformatf("unknown test %s", test));
     endcase
     repeat (20) @(posedge fe_clk);

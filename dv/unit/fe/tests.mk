@@ -80,3 +80,46 @@ fe_core_reset_verilator_TOP := tb_fe
 fe_core_reset_verilator_ARGS := +test=core_reset
 fe_core_reset_verilator_SEED := 13
 fe_core_reset_verilator_SIM := verilator
+
+TESTS += fe_stats_windows
+fe_stats_windows_FILES := dv/unit/fe/files.f
+fe_stats_windows_TOP := tb_fe
+fe_stats_windows_ARGS := +test=stats_windows
+fe_stats_windows_SEED := 14
+
+TESTS += fe_stats_windows_l1
+fe_stats_windows_l1_FILES := dv/unit/fe/files.f
+fe_stats_windows_l1_TOP := tb_fe_l1
+fe_stats_windows_l1_ARGS := +test=stats_windows
+fe_stats_windows_l1_SEED := 15
+
+TESTS += fe_stats_hold
+fe_stats_hold_FILES := dv/unit/fe/files.f
+fe_stats_hold_TOP := tb_fe
+fe_stats_hold_ARGS := +test=stats_hold
+fe_stats_hold_SEED := 16
+
+TESTS += fe_stats_hold_l1
+fe_stats_hold_l1_FILES := dv/unit/fe/files.f
+fe_stats_hold_l1_TOP := tb_fe_l1
+fe_stats_hold_l1_ARGS := +test=stats_hold
+fe_stats_hold_l1_SEED := 17
+
+TESTS += fe_stats_resets
+fe_stats_resets_FILES := dv/unit/fe/files.f
+fe_stats_resets_TOP := tb_fe
+fe_stats_resets_ARGS := +test=stats_resets
+fe_stats_resets_SEED := 18
+
+TESTS += fe_stats_resets_l1
+fe_stats_resets_l1_FILES := dv/unit/fe/files.f
+fe_stats_resets_l1_TOP := tb_fe_l1
+fe_stats_resets_l1_ARGS := +test=stats_resets
+fe_stats_resets_l1_SEED := 19
+
+TESTS += fe_stats_hold_verilator
+fe_stats_hold_verilator_FILES := dv/unit/fe/files.f
+fe_stats_hold_verilator_TOP := tb_fe
+fe_stats_hold_verilator_ARGS := +test=stats_hold
+fe_stats_hold_verilator_SEED := 20
+fe_stats_hold_verilator_SIM := verilator
