@@ -67,6 +67,7 @@ module cpg_fe_stats_band (
   // bank
   reg                                   held_reg;
   reg         [                   31:0] lost_reg;
+  reg                                   lose_reg;
   reg                                   copied_reg;
   reg         [`CPG_FE_STATS_SEQ_W-1:0] bank_seq_reg;
   reg         [       `CPG_COUNT_W-1:0] bank_start_reg;
@@ -222,15 +223,19 @@ module cpg_fe_stats_band (
   assign keep = ready_reg & (!held_reg | release_bank);
   assign lose = ready_reg & held_reg & !release_bank;
 
+  // The lost counter moves one cycle after the decision, which keeps the
+  // release decode off its carry chain.
   always @(posedge clk) begin
     if (!rst_n) begin
       held_reg   <= 1'b0;
       lost_reg   <= 32'd0;
+      lose_reg   <= 1'b0;
       copied_reg <= 1'b0;
     end else begin
       held_reg   <= keep | (held_reg & !release_bank);
       copied_reg <= keep;
-      if (lose) begin
+      lose_reg   <= lose;
+      if (lose_reg) begin
         lost_reg <= lost_reg + 1'b1;
       end
     end
