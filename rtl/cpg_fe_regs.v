@@ -207,7 +207,6 @@ module cpg_fe_regs #(
   assign stats_enable = stats_enable_reg;
   assign stats_log2 = stats_log2_reg;
   assign stats_restart = write_stats_ctrl;
-  assign stats_release  = write_stats_held ?
-      (reg_req_wdata[`CPG_FE_STATS_BANDS-1:0] & {(L5_EN != 0), 1'b1}) : {`CPG_FE_STATS_BANDS{1'b0}};
+  assign stats_release = {`CPG_FE_STATS_BANDS{write_stats_held}} & reg_req_wdata[`CPG_FE_STATS_BANDS-1:0];
 
 endmodule
