@@ -382,6 +382,12 @@ module cpg_fe_stats_band_chk (
   assert property (@(posedge clk) disable iff (!rst_n) copied_reg |-> $past(keep))
   else $error("FE_STATS pulse without a copy");
 
+  cover_release_on_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) ready_reg && held_reg && release_bank);
+
+  cover_window_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) ready_reg && held_reg && !release_bank);
+
 endmodule
 
 bind cpg_fe_stats cpg_fe_stats_chk u_cpg_fe_stats_chk (

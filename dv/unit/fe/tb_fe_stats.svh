@@ -393,6 +393,10 @@
     end
     if (b_seq[0] != 2) fail($sformatf("third window has sequence number %0d", b_seq[0]));
     if (windows_with_gaps == 0) fail("no window spanned a FIFO overflow");
+    // both ends of the range are taken
+    stats_ctrl(1'b0, 24);
+    reg_read(R_STATS_CTRL, rdata);
+    if (rdata !== 32'h0000_1800) fail($sformatf("FE_STATS_CTRL %h after k = 24", rdata));
     // a larger window restarts the numbering
     stats_ctrl(1'b1, 14);
     reg_read(R_STATS_CTRL, rdata);
