@@ -1,9 +1,13 @@
 +incdir+../../../rtl
++incdir+.
 ../../../rtl/cpg_sync.v
 ../../../rtl/cpg_fifo_async.v
 ../../../rtl/cpg_fe_capture.v
 ../../../rtl/cpg_fe_stream.v
 ../../../rtl/cpg_fe_regs.v
+../../../rtl/cpg_fe_stats.v
+../../../rtl/cpg_fe_stats_acc.v
+../../../rtl/cpg_fe_stats_band.v
 ../../../rtl/cpg_fe_pps.v
 ../../../rtl/cpg_fe_event.v
 ../../../rtl/cpg_fe.v
