@@ -428,8 +428,8 @@ module tb_top;
     unmapped_access(16'h001C);
     unmapped_access(16'h0034);
     unmapped_access(16'h00FC);
-    unmapped_access(16'h0A00);
-    unmapped_access(16'h0BFC);
+    unmapped_access(16'h8A00);
+    unmapped_access(16'h8BFC);
     unmapped_access(16'h8000);
     unmapped_access(16'hC3F0);
     unmapped_access(16'hFFFC);
@@ -462,7 +462,7 @@ module tb_top;
     u_axil.write_read_together(16'h8000, ~value, REG_SCRATCH, wresp, data, rresp, write_first);
     if (!write_first || wresp !== SLVERR || rresp !== OKAY || data !== value)
       fail("unmapped write and read together");
-    u_axil.write_read_together(REG_SCRATCH, ~value, 16'h0A00, wresp, data, rresp, write_first);
+    u_axil.write_read_together(REG_SCRATCH, ~value, 16'h9000, wresp, data, rresp, write_first);
     if (!write_first || wresp !== OKAY || rresp !== SLVERR || data !== 32'h0)
       fail("write and unmapped read together");
     u_axil.read_check(REG_SCRATCH, ~value);
