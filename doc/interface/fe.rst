@@ -249,11 +249,12 @@ I/Q statistics and amplitude histogram
 
 The gain loop in flight software sets the RF gain from the statistics of the
 band samples, and reads DC offset and I/Q imbalance from them. Every band of
-the build has its own set. They are formed on the core side from the counts of
-the crossing, one count per ``clk`` cycle at most, so they see exactly the
-samples that the tracking streams see, and nothing on the sample path waits on
-them. They work on the 4-bit band samples before any decimation, with the
-level ``2c + 1`` of each code ``c``.
+the build has its own set. They are formed on the core side from the counts
+that leave the crossing, one count per ``clk`` cycle at most, and nothing on
+the sample path waits on them. They work on the 4-bit port samples before any
+decimation, with the level ``2c + 1`` of each code ``c``. On every band a
+sample here is one count, so an L1 window of 2^k samples spans 2^(k-1)
+tracking samples.
 
 Windows
 ~~~~~~~
@@ -272,35 +273,52 @@ or when its count was filled by the core for a gap (a FIFO overflow or a
 dropped entry). A missing sample adds to the missing count only, so
 present + missing is always 2^k for a completed window.
 
+The statistics take a count on the ``clk`` edge at which the stream's
+``count_valid`` for it is high. A register write takes effect on the edge at
+which the fe unit takes the forwarded write (its ``reg_req_valid`` pulse).
+
 Accumulation starts when ``STATS_EN`` is set. Every accepted write of
 ``FE_STATS_CTRL`` restarts it: the window in progress is dropped, the sequence
 number starts again at 0, and the first window is the first aligned window
-whose first count reaches the statistics after the write. A window whose last
-count reaches the statistics on the edge of the write is dropped too. A write
-with ``STATS_LOG2`` outside 12 to 24 answers with an error and changes nothing.
-Clearing ``STATS_EN`` stops accumulation and drops the window in progress. The
-banks, ``FE_STATS_HELD`` and the lost counters are left as they are.
+whose first count is taken after the write. A count taken on the edge of the
+write belongs to no window, so a window whose first or last count falls on
+that edge is not used. A write with ``STATS_LOG2`` outside 12 to 24 answers
+with an error and changes nothing. Bits of ``FE_STATS_CTRL`` other than
+``STATS_EN`` and ``STATS_LOG2`` read 0 and are ignored. Clearing ``STATS_EN``
+stops accumulation and drops the window in progress. The banks,
+``FE_STATS_HELD`` and the lost counters are left as they are.
+
+A write or a restart only changes what happens to counts taken after it. A
+window whose last count was taken before it is still copied or lost on its
+ready edge, with the sequence number and settings it was formed with. Right
+after a control write, software tells such a window from the new run by its
+start count, which lies before the write.
 
 Banks, hold and release
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each band has one read bank. A window completes when the statistics see its
-last count. Every completed window gets the next sequence number (0 for the
-first after a reset or a control write), whether it is kept or lost. The
-window's sums are ready a few cycles later, at most 8 ``clk`` cycles after its
-last count reaches the core, and on that edge the band's bit in
-``FE_STATS_HELD`` decides what happens to it.
+Each band has one read bank. A window completes when its last count is taken.
+Every completed window gets the next sequence number, whether it is kept or
+lost. The number is 32 bits wide, wraps at 2^32, and starts at 0 for the first
+window after ``rst_n`` or a control write. The window's sums are ready on the
+second ``clk`` edge after the one that took its last count (the ready edge),
+and on that edge the band's bit in ``FE_STATS_HELD`` decides what happens to
+it.
 
-* If the bit is clear, the window is copied into the bank with its start count
-  and sequence number, the bit is set and ``FE_STATS`` pulses.
+* If the bit is clear, the whole window is written into the bank with its
+  start count and sequence number, the bit is set and ``FE_STATS`` pulses, all
+  on the ready edge.
 * If the bit is set, software still holds the bank. The window is dropped,
   never mixed into the bank, and the band's lost counter advances.
-* When the write that releases the bank is accepted on the edge at which the
-  window is ready, the window is copied and the bit stays set.
+* When the write that releases the bank takes effect on the ready edge itself,
+  the window is copied and the bit stays set.
 
 Software reads a bank after the interrupt or after seeing its bit set, and
 releases it by writing 1 to the bit. The bank never changes while its bit is
-set. A bank that is not held can be overwritten at any time.
+set, because a copy sets the bit on the edge that writes the bank. A bank that
+is not held can be overwritten at any time, so a read of it can return words
+of two windows. In the L1 build bit 1 of ``FE_STATS_HELD`` reads 0 and ignores
+writes, and in both builds the bits above the bands read 0 and are ignored.
 
 Resets and gaps
 ~~~~~~~~~~~~~~~
@@ -310,7 +328,8 @@ Resets and gaps
 * ``fe_rst_n`` alone restarts the count, and the core sees the restart flag.
   The window in progress is dropped without a sequence number, and
   accumulation resumes with the first aligned window at or after the restart
-  sample. Banks and ``FE_STATS_HELD`` are kept.
+  sample. Banks, ``FE_STATS_HELD``, the lost counters and the sequence number
+  are kept, so numbering goes on across the restart.
 * A FIFO overflow only shows as counts filled for the gap, which are missing
   samples. The window goes on and completes normally.
 
