@@ -598,6 +598,10 @@ module tb_fe #(
       "stats_windows": test_stats_windows();
       "stats_hold": test_stats_hold();
       "stats_resets": test_stats_resets();
+      "stats_ctrl_edges": test_stats_ctrl_edges();
+      "stats_restart_ready": test_stats_restart_ready();
+      "stats_release_edges": test_stats_release_edges();
+      "stats_held_read": test_stats_held_read();
       default: fail($sformatf("unknown test %s", test));
     endcase
     repeat (20) @(posedge fe_clk);

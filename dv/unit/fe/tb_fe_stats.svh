@@ -67,6 +67,15 @@
   bit m_held[2];
   longint m_lost[2];
 
+  // last count taken at or before the latest control write
+  longint last_taken = -1;
+  longint write_count = -1;
+
+  // edges of a watched count and of the latest register request
+  longint watch_count = -1;
+  longint watch_edge = -1;
+  longint request_edge = -1;
+
   int windows_completed = 0;
   int windows_with_gaps = 0;
   int copies = 0;
@@ -211,6 +220,11 @@
         irq_due = model_edge + 1;
       end
       for (int b = 0; b < 2; b++) if (release_bits[b]) m_held[b] = 1'b0;
+
+      if (ctrl_write) write_count = count_valid ? longint'(count) : last_taken;
+      if (count_valid) last_taken = count;
+      if (count_valid && longint'(count) == watch_count) watch_edge = model_edge;
+      if (reg_req_valid) request_edge = model_edge;
 
       // the count of this edge, which a control write drops
       if (count_valid) begin
@@ -502,5 +516,470 @@
     check_all_banks();
     if (b_seq[0] != 0) fail($sformatf("first window after a control write has sequence number %0d", b_seq[0]));
     settle_and_check_counters(1'b0);
+    report_stats();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Accesses placed on a given edge
+  // -------------------------------------------------------------------------
+  localparam int FIND_LIMIT = 1 << 20;
+
+  function automatic logic [31:0] ctrl_word(input bit enable, input int k);
+    return {19'd0, 5'(k), 7'd0, enable};
+  endfunction
+
+  // Wait for the cycle in which count_valid carries target, so that the next
+  // rising edge takes the count. Returns 0 if the count never comes.
+  task automatic find_count(input longint target, output bit found);
+    int cycles;
+    cycles = 0;
+    found = 1'b1;
+    do begin
+      @(negedge clk);
+      if (++cycles > FIND_LIMIT) begin
+        fail($sformatf("count %0d never reached the statistics", target));
+        found = 1'b0;
+        return;
+      end
+    end while (!(count_valid && count == target));
+  endtask
+
+  // Register access taken delay edges after the edge that takes count target.
+  // The request is raised at a falling edge because the count is only known
+  // once count_valid is up.
+  task automatic access_at_count(input bit write, input [15:0] addr, input [31:0] wdata,
+                                 input longint target, input int delay, output [31:0] rdata,
+                                 output bit error);
+    bit found;
+    int wait_cycles;
+    rdata = '0;
+    error = 1'b1;
+    watch_count = target;
+    find_count(target, found);
+    if (!found) return;
+    repeat (delay) @(negedge clk);
+    reg_req_valid = 1'b1;
+    reg_req_write = write;
+    reg_req_addr  = addr;
+    reg_req_wdata = wdata;
+    @(posedge clk);
+    reg_req_valid <= 1'b0;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > 64) begin
+        fail("register response missing");
+        return;
+      end
+    end while (!reg_rsp_valid);
+    last_wait_cycles = wait_cycles;
+    rdata = reg_rsp_rdata;
+    error = reg_rsp_error;
+    if (request_edge - watch_edge != delay)
+      fail($sformatf("request taken %0d edges after count %0d, meant %0d", request_edge - watch_edge,
+                     target, delay));
+  endtask
+
+  task automatic write_at_count(input [7:0] offset, input [31:0] wdata, input longint target,
+                                input int delay);
+    logic [31:0] rdata;
+    bit error;
+    access_at_count(1'b1, BASE + {8'd0, offset}, wdata, target, delay, rdata, error);
+    if (error) fail($sformatf("write of 0x%02h on count %0d answered with an error", offset, target));
+  endtask
+
+  // last count of the window in progress, waiting for one to open
+  task automatic next_last_count(output longint target);
+    while (!m_active) @(posedge clk);
+    target = m_start + (longint'(1) << m_k) - 1;
+  endtask
+
+  // first count of the next aligned window
+  task automatic next_first_count(output longint target);
+    longint size;
+    size = longint'(1) << m_k;
+    while (last_taken < 0) @(posedge clk);
+    if (m_active) target = m_start + size;
+    else target = (last_taken / size + 1) * size;
+  endtask
+
+  function automatic logic [31:0] bank_word(input int band, input [7:0] offset);
+    if (offset >= 8'h40 && offset < 8'h80) return 32'(b_hist[band][0][(offset-8'h40)/4]);
+    if (offset >= 8'h80 && offset < 8'hc0) return 32'(b_hist[band][1][(offset-8'h80)/4]);
+    case (offset)
+      8'h00: return 32'(b_seq[band]);
+      8'h04: return 32'(b_start[band]);
+      8'h08: return 32'(b_start[band] >>> 32);
+      8'h0c: return 32'(b_acc[band][F_PRESENT]);
+      8'h10: return 32'(b_acc[band][F_MISSING]);
+      8'h14: return 32'(b_acc[band][F_SUM_I]);
+      8'h18: return 32'(b_acc[band][F_SUM_Q]);
+      8'h1c: return 32'(b_acc[band][F_SUM_II]);
+      8'h20: return 32'(b_acc[band][F_SUM_QQ]);
+      8'h24: return 32'(b_acc[band][F_SUM_IQ]);
+      8'h28: return 32'(b_acc[band][F_SUM_IQ] >>> 32);
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  function automatic longint bank_length(input int band);
+    return b_acc[band][F_PRESENT] + b_acc[band][F_MISSING];
+  endfunction
+
+  task automatic expect_held(input [31:0] expected, input string when);
+    logic [31:0] held;
+    reg_read(R_STATS_HELD, held);
+    if (held !== expected) fail($sformatf("FE_STATS_HELD %h %s, expected %h", held, when, expected));
+  endtask
+
+  // Leave the banks held by a fresh copy, or free
+  task automatic make_banks(input bit held);
+    if (held) begin
+      if (!m_held[0]) wait_windows(1);
+    end else if (m_held[0] || m_held[1]) begin
+      stats_release(2'b11);
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Control writes near a window's end, and reserved control bits
+  // -------------------------------------------------------------------------
+  typedef struct {
+    int delay;
+    bit enable;
+    int k_new;
+    bit held;
+  } ctrl_case_t;
+
+  task automatic test_stats_ctrl_edges();
+    logic [31:0] rdata;
+    bit error;
+    ctrl_case_t cases[$];
+    longint target;
+    longint size_old;
+    longint seq_old;
+    longint start_old;
+    longint lost_before[2];
+    longint bank_seq_before;
+    int pulses_before;
+    int k_old;
+
+    start_capture();
+    drop_pct = 5;
+
+    // reserved bits read 0 and leave the write a normal one
+    @(posedge clk);
+    reg_access(1'b1, R_STATS_CTRL, 32'hffff_edff, rdata, error);
+    if (error) fail("FE_STATS_CTRL write with reserved bits set refused");
+    reg_read(R_STATS_CTRL, rdata);
+    if (rdata !== 32'h0000_0d01) fail($sformatf("FE_STATS_CTRL %h after writing 0xffffedff", rdata));
+    wait_windows(1);
+    check_all_banks();
+    if (bank_length(0) != 8192) fail($sformatf("window of %0d counts after k = 13 with reserved bits", bank_length(0)));
+    @(posedge clk);
+    reg_access(1'b1, R_STATS_CTRL, 32'hffff_ecfe, rdata, error);
+    if (error) fail("FE_STATS_CTRL write of 0xffffecfe refused");
+    reg_read(R_STATS_CTRL, rdata);
+    if (rdata !== 32'h0000_0c00) fail($sformatf("FE_STATS_CTRL %h after writing 0xffffecfe", rdata));
+    stats_release(2'b11);
+
+    // a write between the last count and the ready edge leaves that window alone
+    cases = '{
+        '{delay: 1, enable: 1'b1, k_new: 12, held: 1'b0},
+        '{delay: 2, enable: 1'b1, k_new: 13, held: 1'b0},
+        '{delay: 1, enable: 1'b1, k_new: 12, held: 1'b1},
+        '{delay: 2, enable: 1'b1, k_new: 13, held: 1'b1},
+        '{delay: 2, enable: 1'b1, k_new: 12, held: 1'b0},
+        '{delay: 1, enable: 1'b0, k_new: 12, held: 1'b0}
+    };
+    stats_ctrl(1'b1, 12);
+    foreach (cases[i]) begin
+      // build up a sequence number so that the old one differs from 0
+      if (m_seq == 0) begin
+        make_banks(1'b0);
+        wait_windows(1);
+      end
+      make_banks(cases[i].held);
+      next_last_count(target);
+      k_old = m_k;
+      size_old = longint'(1) << m_k;
+      seq_old = m_seq;
+      start_old = m_start;
+      lost_before[0] = m_lost[0];
+      lost_before[1] = m_lost[1];
+      bank_seq_before = b_seq[0];
+      pulses_before = irq_pulses;
+      write_at_count(R_STATS_CTRL, ctrl_word(cases[i].enable, cases[i].k_new), target, cases[i].delay);
+      wait_windows(0);
+      $display("control write %0d edges after count %0d: k %0d to %0d, enable %0d, held %0d",
+               cases[i].delay, target, k_old, cases[i].k_new, cases[i].enable, cases[i].held);
+      if (cases[i].held) begin
+        if (m_lost[0] != lost_before[0] + 1 || (L5_EN != 0 && m_lost[1] != lost_before[1] + 1))
+          fail("held bank: the finished window was not lost");
+        if (b_seq[0] != bank_seq_before) fail("held bank changed");
+        if (irq_pulses != pulses_before) fail("FE_STATS pulse for a lost window");
+      end else begin
+        if (b_seq[0] != seq_old || b_start[0] != start_old || bank_length(0) != size_old)
+          fail($sformatf("window finished before the write banked as seq %0d start %0d length %0d, expected %0d %0d %0d",
+                         b_seq[0], b_start[0], bank_length(0), seq_old, start_old, size_old));
+        if (irq_pulses != pulses_before + 1) fail($sformatf("%0d FE_STATS pulses for one copy", irq_pulses - pulses_before));
+        if (m_lost[0] != lost_before[0]) fail("window lost with a free bank");
+      end
+      check_all_banks();
+      if (!cases[i].enable) begin
+        // nothing more after STATS_EN is cleared
+        stats_release(2'b11);
+        repeat (4096 + 200) @(posedge fe_clk);
+        if (m_held[0] || p_valid) fail("window banked after STATS_EN was cleared");
+        check_all_banks();
+        continue;
+      end
+      // the new run starts at 0 with a window taken after the write
+      stats_release(2'b11);
+      wait_windows(1);
+      check_all_banks();
+      if (b_seq[0] != 0 || b_start[0] <= write_count || bank_length(0) != longint'(1) << cases[i].k_new)
+        fail($sformatf("first window of the new run: seq %0d start %0d length %0d, write after count %0d",
+                       b_seq[0], b_start[0], bank_length(0), write_count));
+    end
+
+    // a write on the edge of a window's first or last count: that window is not used
+    for (int i = 0; i < 4; i++) begin
+      bit on_last;
+      int k_new;
+      on_last = i[0];
+      k_new = (i < 2) ? 12 : 13;
+      stats_ctrl(1'b1, 12);
+      make_banks(1'b0);
+      if (on_last) next_last_count(target);
+      else next_first_count(target);
+      pulses_before = irq_pulses;
+      write_at_count(R_STATS_CTRL, ctrl_word(1'b1, k_new), target, 0);
+      if (write_count != target) fail($sformatf("control write not taken with count %0d", target));
+      wait_windows(1);
+      check_all_banks();
+      $display("control write on count %0d (%s count), k = %0d: window at %0d banked", target,
+               on_last ? "last" : "first", k_new, b_start[0]);
+      if (b_seq[0] != 0 || b_start[0] <= target || bank_length(0) != longint'(1) << k_new)
+        fail($sformatf("window after a write on count %0d: seq %0d start %0d length %0d", target,
+                       b_seq[0], b_start[0], bank_length(0)));
+      if (irq_pulses != pulses_before + 1) fail("the window of the write edge was banked");
+    end
+
+    settle_and_check_counters(1'b1);
+    report_stats();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // An fe reset between a window's last count and its ready edge
+  // -------------------------------------------------------------------------
+  task automatic test_stats_restart_ready();
+    longint target;
+    longint seq_old;
+    longint start_old;
+    longint lost_before[2];
+    longint bank_seq_before;
+    int pulses_before;
+    int restarts_before;
+    bit found;
+    bit held;
+    bit taken;
+    int taken_sweep;
+    int delay;
+
+    taken_sweep = 0;
+    start_capture();
+    drop_pct = 5;
+    stats_ctrl(1'b1, 12);
+    wait_windows(1);
+    // one lost window so that the counters have something to keep
+    wait_windows(1);
+    check_all_banks();
+    for (int i = 0; i < 4; i++) begin
+      delay = i % 2;
+      held = (i >= 2);
+      make_banks(held);
+      next_last_count(target);
+      seq_old = m_seq;
+      start_old = m_start;
+      lost_before[0] = m_lost[0];
+      lost_before[1] = m_lost[1];
+      bank_seq_before = b_seq[0];
+      pulses_before = irq_pulses;
+      restarts_before = restarts_seen;
+      find_count(target, found);
+      // after the edge of the last count, delay edges more, before the ready edge
+      repeat (delay + 1) @(negedge clk);
+      fe_rst_n = 1'b0;
+      repeat (4 + $urandom_range(6)) @(posedge fe_clk);
+      fe_release();
+      wait_windows(0);
+      $display("fe reset %0d.5 edges after count %0d, held %0d", delay, target, held);
+      if (held) begin
+        if (m_lost[0] != lost_before[0] + 1 || (L5_EN != 0 && m_lost[1] != lost_before[1] + 1))
+          fail("held bank: the window finished before the fe reset was not lost");
+        if (b_seq[0] != bank_seq_before) fail("held bank changed");
+        if (irq_pulses != pulses_before) fail("FE_STATS pulse for a lost window");
+      end else begin
+        if (b_seq[0] != seq_old || b_start[0] != start_old)
+          fail($sformatf("window finished before the fe reset banked as seq %0d start %0d, expected %0d %0d",
+                         b_seq[0], b_start[0], seq_old, start_old));
+        if (irq_pulses != pulses_before + 1) fail("no FE_STATS pulse for the window before the fe reset");
+      end
+      check_all_banks();
+      // numbering and lost counters go on
+      stats_release(2'b11);
+      wait_windows(1);
+      check_all_banks();
+      if (restarts_seen != restarts_before + 1) fail("fe reset not seen as a restart");
+      if (b_seq[0] != seq_old + 1 || b_start[0] >= 8192)
+        fail($sformatf("window after the fe reset: seq %0d start %0d, expected seq %0d", b_seq[0],
+                       b_start[0], seq_old + 1));
+    end
+
+    // Resets placed from the clock edge that writes the last count into the
+    // FIFO. Whether the core still takes that count depends on the crossing,
+    // so the window is expected in the bank only when it was taken.
+    for (int cycles = 0; cycles <= 8; cycles++) begin
+      int completed_before;
+      taken = 1'b0;
+      make_banks(1'b0);
+      next_last_count(target);
+      seq_old = m_seq;
+      start_old = m_start;
+      pulses_before = irq_pulses;
+      completed_before = windows_completed;
+      do @(posedge fe_clk);
+      while (!(fe_rst_n && u_dut.fifo_s_valid && u_dut.fifo_s_ready && u_dut.fifo_s_data[63:0] == target));
+      repeat (cycles) @(negedge clk);
+      fe_rst_n = 1'b0;
+      repeat (4 + $urandom_range(6)) @(posedge fe_clk);
+      fe_release();
+      wait_windows(0);
+      taken = (windows_completed == completed_before + 1);
+      $display("fe reset %0d cycles after the last count entered the FIFO: count %0d %s", cycles,
+               target, taken ? "taken" : "not taken");
+      if (taken) begin
+        taken_sweep++;
+        if (b_seq[0] != seq_old || b_start[0] != start_old || irq_pulses != pulses_before + 1)
+          fail($sformatf("window taken before the fe reset banked as seq %0d start %0d, expected %0d %0d",
+                         b_seq[0], b_start[0], seq_old, start_old));
+      end else if (irq_pulses != pulses_before) begin
+        fail("window dropped by the fe reset was banked");
+      end
+      check_all_banks();
+      stats_release(2'b11);
+      wait_windows(1);
+      check_all_banks();
+      if (b_seq[0] != seq_old + (taken ? 1 : 0))
+        fail($sformatf("window after the fe reset: seq %0d, expected %0d", b_seq[0],
+                       seq_old + (taken ? 1 : 0)));
+    end
+    if (taken_sweep == 0) fail("no fe reset landed after the last count was taken");
+    settle_and_check_counters(1'b0);
+    report_stats();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // FE_STATS_HELD bits, and releases one edge around the ready edge
+  // -------------------------------------------------------------------------
+  task automatic test_stats_release_edges();
+    logic [31:0] both;
+    longint target;
+    longint seq_new;
+    longint lost_before[2];
+    longint bank_seq_before;
+    int pulses_before;
+
+    both = (L5_EN != 0) ? 32'h3 : 32'h1;
+    start_capture();
+    drop_pct = 5;
+    stats_ctrl(1'b1, 12);
+    wait_windows(1);
+    expect_held(both, "after a copy");
+    reg_write(R_STATS_HELD, 32'hffff_fffc);
+    expect_held(both, "after writing 0xfffffffc");
+    reg_write(R_STATS_HELD, 32'h2);
+    expect_held(both & 32'h1, "after writing 0x2");
+    reg_write(R_STATS_HELD, 32'h3);
+    expect_held(32'h0, "after writing 0x3");
+    check_all_banks();
+    wait_windows(1);
+    check_all_banks();
+    reg_write(R_STATS_HELD, 32'hffff_ffff);
+    expect_held(32'h0, "after writing 0xffffffff");
+
+    // one edge before, on and after the ready edge
+    for (int delay = 1; delay <= 3; delay++) begin
+      make_banks(1'b1);
+      next_last_count(target);
+      seq_new = m_seq;
+      lost_before[0] = m_lost[0];
+      lost_before[1] = m_lost[1];
+      bank_seq_before = b_seq[0];
+      pulses_before = irq_pulses;
+      write_at_count(R_STATS_HELD, 32'h3, target, delay);
+      wait_windows(0);
+      $display("release %0d edges after count %0d: lost %0d, pulses %0d, bank seq %0d", delay,
+               target, m_lost[0] - lost_before[0], irq_pulses - pulses_before, b_seq[0]);
+      if (delay < 3) begin
+        if (m_lost[0] != lost_before[0] || m_lost[1] != lost_before[1])
+          fail($sformatf("release %0d edges after the last count lost the window", delay));
+        if (irq_pulses != pulses_before + 1) fail($sformatf("%0d FE_STATS pulses", irq_pulses - pulses_before));
+        if (b_seq[0] != seq_new) fail($sformatf("bank seq %0d, expected %0d", b_seq[0], seq_new));
+        expect_held(both, "after the copy");
+      end else begin
+        if (m_lost[0] != lost_before[0] + 1 || (L5_EN != 0 && m_lost[1] != lost_before[1] + 1))
+          fail("release after the ready edge did not lose the window");
+        if (irq_pulses != pulses_before) fail("FE_STATS pulse for a lost window");
+        if (b_seq[0] != bank_seq_before) fail("bank changed by a lost window");
+        expect_held(32'h0, "after a late release");
+      end
+      check_all_banks();
+    end
+    settle_and_check_counters(1'b1);
+    report_stats();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Reads of a held bank on the ready edge of a lost window, every word
+  // -------------------------------------------------------------------------
+  task automatic test_stats_held_read();
+    logic [7:0] offsets[$];
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    bit error;
+    longint target;
+    longint lost_before;
+    int bad_words;
+
+    for (int j = 0; j <= 8'h28; j += 4) offsets.push_back(8'(j));
+    for (int j = 8'h40; j < 8'hc0; j += 4) offsets.push_back(8'(j));
+    start_capture();
+    drop_pct = 5;
+    stats_ctrl(1'b1, 12);
+    wait_windows(1);
+    check_all_banks();
+    bad_words = 0;
+    for (int b = 0; b < NBANDS; b++) begin
+      foreach (offsets[i]) begin
+        next_last_count(target);
+        lost_before = m_lost[b];
+        access_at_count(1'b0, STATS_BASE + 16'(b * 256) + {8'd0, offsets[i]}, 32'd0, target,
+                        int'(READY_EDGES), rdata, error);
+        expected = bank_word(b, offsets[i]);
+        if (error || rdata !== expected || last_wait_cycles > 4) begin
+          bad_words++;
+          fail($sformatf("band %0d offset 0x%02h read on a ready edge: 0x%08h error %0d after %0d cycles, expected 0x%08h",
+                         b, offsets[i], rdata, error, last_wait_cycles, expected));
+        end
+        wait_windows(0);
+        if (m_lost[b] != lost_before + 1) fail("window not lost while the bank was held");
+      end
+    end
+    $display("%0d words read on ready edges, %0d wrong", NBANDS * offsets.size(), bad_words);
+    check_all_banks();
+    settle_and_check_counters(1'b1);
     report_stats();
   endtask

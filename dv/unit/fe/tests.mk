@@ -123,3 +123,51 @@ fe_stats_hold_verilator_TOP := tb_fe
 fe_stats_hold_verilator_ARGS := +test=stats_hold
 fe_stats_hold_verilator_SEED := 20
 fe_stats_hold_verilator_SIM := verilator
+
+TESTS += fe_stats_ctrl_edges
+fe_stats_ctrl_edges_FILES := dv/unit/fe/files.f
+fe_stats_ctrl_edges_TOP := tb_fe
+fe_stats_ctrl_edges_ARGS := +test=stats_ctrl_edges
+fe_stats_ctrl_edges_SEED := 21
+
+TESTS += fe_stats_ctrl_edges_l1
+fe_stats_ctrl_edges_l1_FILES := dv/unit/fe/files.f
+fe_stats_ctrl_edges_l1_TOP := tb_fe_l1
+fe_stats_ctrl_edges_l1_ARGS := +test=stats_ctrl_edges
+fe_stats_ctrl_edges_l1_SEED := 22
+
+TESTS += fe_stats_restart_ready
+fe_stats_restart_ready_FILES := dv/unit/fe/files.f
+fe_stats_restart_ready_TOP := tb_fe
+fe_stats_restart_ready_ARGS := +test=stats_restart_ready
+fe_stats_restart_ready_SEED := 23
+
+TESTS += fe_stats_restart_ready_l1
+fe_stats_restart_ready_l1_FILES := dv/unit/fe/files.f
+fe_stats_restart_ready_l1_TOP := tb_fe_l1
+fe_stats_restart_ready_l1_ARGS := +test=stats_restart_ready
+fe_stats_restart_ready_l1_SEED := 24
+
+TESTS += fe_stats_release_edges
+fe_stats_release_edges_FILES := dv/unit/fe/files.f
+fe_stats_release_edges_TOP := tb_fe
+fe_stats_release_edges_ARGS := +test=stats_release_edges
+fe_stats_release_edges_SEED := 25
+
+TESTS += fe_stats_release_edges_l1
+fe_stats_release_edges_l1_FILES := dv/unit/fe/files.f
+fe_stats_release_edges_l1_TOP := tb_fe_l1
+fe_stats_release_edges_l1_ARGS := +test=stats_release_edges
+fe_stats_release_edges_l1_SEED := 26
+
+TESTS += fe_stats_held_read
+fe_stats_held_read_FILES := dv/unit/fe/files.f
+fe_stats_held_read_TOP := tb_fe
+fe_stats_held_read_ARGS := +test=stats_held_read
+fe_stats_held_read_SEED := 27
+
+TESTS += fe_stats_held_read_l1
+fe_stats_held_read_l1_FILES := dv/unit/fe/files.f
+fe_stats_held_read_l1_TOP := tb_fe_l1
+fe_stats_held_read_l1_ARGS := +test=stats_held_read
+fe_stats_held_read_l1_SEED := 28
