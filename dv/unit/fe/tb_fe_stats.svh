@@ -576,7 +576,7 @@
     last_wait_cycles = wait_cycles;
     rdata = reg_rsp_rdata;
     error = reg_rsp_error;
-    if (request_edge - watch_edge != delay)
+    if (request_edge - watch_edge != longint'(delay))
       fail($sformatf("request taken %0d edges after count %0d, meant %0d", request_edge - watch_edge,
                      target, delay));
   endtask
@@ -954,8 +954,8 @@
     longint lost_before;
     int bad_words;
 
-    for (int j = 0; j <= 8'h28; j += 4) offsets.push_back(8'(j));
-    for (int j = 8'h40; j < 8'hc0; j += 4) offsets.push_back(8'(j));
+    for (int j = 0; j <= 'h28; j += 4) offsets.push_back(8'(j));
+    for (int j = 'h40; j < 'hc0; j += 4) offsets.push_back(8'(j));
     start_capture();
     drop_pct = 5;
     stats_ctrl(1'b1, 12);

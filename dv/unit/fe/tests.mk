@@ -171,3 +171,17 @@ fe_stats_held_read_l1_FILES := dv/unit/fe/files.f
 fe_stats_held_read_l1_TOP := tb_fe_l1
 fe_stats_held_read_l1_ARGS := +test=stats_held_read
 fe_stats_held_read_l1_SEED := 28
+
+TESTS += fe_stats_ctrl_edges_l1_verilator
+fe_stats_ctrl_edges_l1_verilator_FILES := dv/unit/fe/files.f
+fe_stats_ctrl_edges_l1_verilator_TOP := tb_fe_l1
+fe_stats_ctrl_edges_l1_verilator_ARGS := +test=stats_ctrl_edges
+fe_stats_ctrl_edges_l1_verilator_SEED := 29
+fe_stats_ctrl_edges_l1_verilator_SIM := verilator
+
+TESTS += fe_stats_release_edges_verilator
+fe_stats_release_edges_verilator_FILES := dv/unit/fe/files.f
+fe_stats_release_edges_verilator_TOP := tb_fe
+fe_stats_release_edges_verilator_ARGS := +test=stats_release_edges
+fe_stats_release_edges_verilator_SEED := 30
+fe_stats_release_edges_verilator_SIM := verilator
