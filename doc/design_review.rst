@@ -140,3 +140,66 @@ Second review
        result record.
      - ``acq_saturate`` (a strong signal: partial-sum and cell saturations
        counted exactly as the model counts them and reported in the record).
+
+Front-end statistics
+--------------------
+
+The I/Q statistics and histogram were added to the front end later, so their
+specification had its own review on the same basis, with only the
+requirements and the front-end section of the interface specification. Every
+fix below is in the statistics section of that specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A release on the edge a window completes kept the bit set, but the copy
+       could land up to 8 cycles later, so a polling driver read the first
+       words of the old window and the rest of the new one.
+     - critical
+     - The bank write, the setting of the hold bit and the ``FE_STATS`` pulse
+       fall on one edge, the ready edge, and the hold decision is taken there.
+     - ``fe_stats_release_edges`` (release one edge before, on and after the
+       ready edge, bank, lost count and pulses checked), ``fe_stats_held_read``
+       (every word of a held bank read on the ready edge of a lost window).
+   * - The hold decision point was not tied to any signal, so a verifier could
+       not tell whether a release a few cycles after the last count saved the
+       window or lost it.
+     - major
+     - The ready edge is the second edge after the one that took the window's
+       last count, and a register write acts on the edge the unit takes it.
+     - ``fe_stats_release_edges``, and the testbench model checks the pulse
+       edge of every copy in every statistics test.
+   * - A control write or a restart between a window's last count and its copy
+       left open whether the window was copied, and with which sequence number.
+     - major
+     - A write or restart changes only later counts. The finished window is
+       copied or lost with its old number, and software tells it from the new
+       run by its start count.
+     - ``fe_stats_ctrl_edges`` (writes one and two edges after the last count,
+       same and new k, bank free and held), ``fe_stats_restart_ready``.
+   * - The sequence number across an fe reset alone, its width and wrap, the
+       L1 build's L5 hold bit and the reserved bits were not given.
+     - minor
+     - The number is 32 bits, wraps, restarts only on ``rst_n`` or a control
+       write and goes on across an fe restart. The L5 hold bit of the L1 build
+       and every reserved bit read 0 and are ignored.
+     - ``fe_stats_restart_ready``, ``fe_stats_release_edges``,
+       ``fe_stats_ctrl_edges``. The wrap at 2^32 is not tested.
+   * - Two windows copied on one edge in the L1/L5 build could not give two
+       pulses of one interrupt bit.
+     - minor
+     - ``FE_STATS`` pulses once for every edge with a copy.
+     - The testbench model counts pulses per edge in every statistics test.
+   * - An L1 "band sample" meant a count in one place and a pair of counts in
+       another, and the text claimed the statistics saw exactly the tracking
+       samples.
+     - minor
+     - Windows and counts are in port samples (counts) on every band, so an L1
+       window of 2^k samples spans 2^(k-1) tracking samples.
+     - Text only. ``top_stats_*`` check L1 windows against a model that works
+       on counts.
