@@ -445,8 +445,10 @@ module cpg_acqpost_slot (
       tw_cos_reg <= table_cos;
       tw_sin_reg <= table_sin;
     end
+    // Only the last partial sum of a block moves to the drifted words; the
+    // others must reach every coherent word, whatever the drift.
     if (state_reg == P_SETUP) begin
-      v_start_reg <= {{2{lead[31]}}, lead[31:2]};
+      v_start_reg <= block_end ? {{2{lead[31]}}, lead[31:2]} : 32'd0;
       offset_reg  <= lead[1:0];
     end
     if (group_last) begin
