@@ -7,7 +7,8 @@
 // and code rate (a sequential multiply for the carrier aiding) and steps into
 // the event sample with both NCOs switched. At the middle of every decimation
 // window it forms the replica bit from the code window, the secondary window
-// and the assistance word.
+// and the assistance word. The code NCO starts half a code step before C_S, so
+// the replica at the middle sample stands for the centre of its window.
 `include "cpg_defs.vh"
 `include "cpg_acq_defs.vh"
 
@@ -91,6 +92,7 @@ module cpg_acqmf_nco (
   localparam [3:0] E_EV_GO = 4'd11;
   localparam [3:0] E_DONE = 4'd12;
   localparam [3:0] E_LOAD = 4'd13;
+  localparam [3:0] E_INIT_BACK = 4'd14;
 
   reg  [    3:0] state_reg;
 
@@ -163,6 +165,14 @@ module cpg_acqmf_nco (
   wire [  GW-1:0] aided_rate = code_nom + {{(GW - AW) {aid_term[AW-1]}}, aid_term} +
       {{(GW - 32) {code_seg_next_reg[31]}}, code_seg_next_reg};
 
+  // Code start half a step back: C_S - floor(G / 2), borrowing from the chip
+  // and, at chip 0, from the period, secondary index and symbol position
+  reg [`CPG_CODE_FRAC_W-1:0] back_frac_reg;
+  reg [CW-1:0] back_chip_reg;
+  reg [`CPG_PERIOD_W-1:0] back_period_reg;
+  reg [XW-1:0] back_sec_reg;
+  reg back_wrap_reg;
+
   // NCOs
   reg nco_load;
   reg advance;
@@ -212,10 +222,10 @@ module cpg_acqmf_nco (
       .code_len    (code_len),
       .sec_len     (sec_len),
       .load        (nco_load),
-      .load_frac   (code_frac),
-      .load_chip   (code_chip),
-      .load_period (code_period),
-      .load_sec    (code_sec),
+      .load_frac   (back_frac_reg),
+      .load_chip   (back_chip_reg),
+      .load_period (back_period_reg),
+      .load_sec    (back_sec_reg),
       .load_rate   (code_rate_reg),
       .advance     (advance),
       .switch_valid(switch_now),
@@ -260,6 +270,22 @@ module cpg_acqmf_nco (
   endfunction
 
   wire window_ok = (&word_ok_reg) && (sec_none || (&sec_ok_reg));
+
+  wire [`CPG_CODE_FRAC_W:0] back_diff = {1'b0, code_frac} - {2'b00, code_rate_reg[GW-1:1]};
+  wire back_borrow = back_diff[`CPG_CODE_FRAC_W];
+  wire back_epoch = back_borrow && (code_chip == {CW{1'b0}});
+  wire [XW:0] back_sec_last = sec_len - 1'b1;
+
+  always @(posedge clk) begin
+    if (state_reg == E_INIT_BACK) begin
+      back_frac_reg <= back_diff[`CPG_CODE_FRAC_W-1:0];
+      back_chip_reg <= !back_borrow ? code_chip : (back_epoch ? code_len - 1'b1 : code_chip - 1'b1);
+      back_period_reg <= back_epoch ? code_period - 1'b1 : code_period;
+      back_sec_reg    <= (!back_epoch || sec_none) ? code_sec :
+          ((code_sec == {XW{1'b0}}) ? back_sec_last[XW-1:0] : code_sec - 1'b1);
+      back_wrap_reg <= back_epoch;
+    end
+  end
 
   // assistance word in use
   reg [127:0] assist_word_reg;
@@ -342,10 +368,11 @@ module cpg_acqmf_nco (
         end
         E_INIT_G: begin
           if (mul_done) begin
-            state_reg <= E_LOAD;
+            state_reg <= E_INIT_BACK;
           end
         end
-        E_LOAD:    state_reg <= E_FILL;
+        E_INIT_BACK: state_reg <= E_LOAD;
+        E_LOAD:      state_reg <= E_FILL;
         E_FILL: begin
           if (window_ok && (!assist_en || assist_ok_reg)) begin
             state_reg <= E_RUN;
@@ -363,7 +390,7 @@ module cpg_acqmf_nco (
             state_reg <= E_EV_CALC;
           end
         end
-        E_EV_CALC: state_reg <= E_EV_RATE;
+        E_EV_CALC:   state_reg <= E_EV_RATE;
         E_EV_RATE: begin
           mul_start_reg <= 1'b1;
           state_reg     <= E_EV_MUL;
@@ -373,7 +400,7 @@ module cpg_acqmf_nco (
             state_reg <= E_EV_G;
           end
         end
-        E_EV_G:    state_reg <= E_EV_GO;
+        E_EV_G:      state_reg <= E_EV_GO;
         E_EV_GO: begin
           if (can_step) begin
             state_reg    <= E_RUN;
@@ -381,7 +408,7 @@ module cpg_acqmf_nco (
             seg_late_reg <= apply_reg && late_reg;
           end
         end
-        default:   ;
+        default:     ;
       endcase
     end
   end
@@ -616,6 +643,11 @@ module cpg_acqmf_nco (
       symbol_reg       <= 16'd0;
       sym_pos_reg      <= sym_phase;
     end else begin
+      // a start half a step back in the previous period sits at its last position
+      if ((state_reg == E_LOAD) && back_wrap_reg) begin
+        sym_pos_reg <= (sym_phase == 5'd0) ? sym_last : sym_phase - 1'b1;
+        symbol_reg  <= (sym_phase == 5'd0) ? 16'hffff : 16'd0;
+      end
       if (assist_en && !assist_ok_reg && assist_valid) begin
         assist_ok_reg   <= 1'b1;
         assist_word_reg <= assist_data;

@@ -18,8 +18,8 @@ into non-coherent cells, and at the end writes a result record, optionally the
 map of all cells, and keeps the last four records of each slot for the
 handover engine.
 
-The rules below define every number the block produces. The reference model
-and the floating-point detector follow them. All arithmetic is two's
+The rules below define every number the block produces, and the bit-exact
+reference model follows them. All arithmetic is two's
 complement, ``>>>`` is an arithmetic (flooring) right shift, ``>>`` a logical
 one, and ``sat16(x)`` clamps ``x`` to -32,768 to 32,767.
 
@@ -99,9 +99,10 @@ tracking sample ``m >= m_S`` of the slot's band. The state at ``m_S`` is:
 * ``F_p``, ``R_p``, ``J`` and ``G_seg`` from the first segment of the slot's
   prediction ring, whatever its ``START``. Software must give that segment the
   values that hold at ``m_S``. No block-start step 1 is applied at ``m_S``;
-* ``C`` and the secondary index from the ``CODE_*`` registers;
 * ``G`` computed as in step 3 of the NCO rules, with ``G_nom`` and ``K_aid``
-  from the slot's target configuration.
+  from the slot's target configuration;
+* ``C`` and the secondary index from the ``CODE_*`` registers, moved back by
+  ``floor(G / 2)`` (see "Replica").
 
 Every later segment switches at its own ``START`` (``START >> 1`` on L1). A
 segment whose switch lies before the block in which the slot first holds it is
@@ -141,6 +142,16 @@ when ``f >= 2^39`` and +1 otherwise. ``sec`` is the secondary chip of the
 period, with the index kept as in the NCO rules (+1 when the secondary length
 is 0). ``a`` is the assistance sign when ``ASSIST_EN`` is set and +1 otherwise.
 ``r_j = 0`` for ``j < 0``.
+
+The slot's code NCO starts half a code step early, at ``C_S - floor(G / 2)``,
+so that ``r_j`` is the code at the centre of its window. A window of ``D``
+samples is centred half a sample before its middle sample, and without the
+offset the hypotheses of an L5 search would sit an eighth of a chip away from
+their nominal delay ``h D``. When the subtraction borrows from chip 0, the start
+lies in the previous code period: the period count and the secondary index
+are one lower, and the first step crosses the code epoch into ``C_S``. The
+first replica value is taken at or after ``C_S``, so no replica value ever
+comes from the earlier period. The result record still reports ``C_S``.
 
 Assistance uses the word format of the tracking loop's assistance (128 symbols
 per 128-bit word, symbol ``i`` of a word at bit ``i``, 1 for a sign of -1),
@@ -322,6 +333,20 @@ an error no longer ends the search, which goes on to its record. The status
 codes are OK (0), DATA_LOST (1), ASSIST_UNDERRUN (2), ABORTED (3),
 REFUSED_LATE (4) and TIME_BREAK (5), and aborts, errors and refusals show in
 the slot's ``STATUS``.
+
+Floating-point detector
+-----------------------
+
+The acquisition target is measured against a floating-point detector that runs
+on the band samples the block takes (4-bit codes at 40.92 Msps). It wipes every
+band sample with the exact phase of the slot's carrier NCO (``P`` with all 64
+bits, an L1 pair's samples at ``P - F/4`` and ``P + F/4``), sums the same
+windows of two samples per chip, and correlates with the code at each window's
+centre. Dechirp, DFT and non-coherent sums use exact phases and the same
+hypotheses, bins, rates, ``N``, ``M`` and code drift, in double precision
+without scaling or saturation. Its statistic is the largest non-coherent cell
+over the mean of all cells. The block's statistic, the first peak's power
+over the noise floor, must stay within 1.0 dB of it.
 
 Result record
 -------------

@@ -31,7 +31,8 @@ def build(name, band=0, slot=0, build_l5=0, seed=1, start_block=40, coh_log2=3, 
           code_kind=0, prn=7, code_len=None, boc=0, sec_len=0, doppler=1500.0,
           pred_rate=0.0, res_freq=0.0, res_rate=0.0, hyp=100.5, cn0=48.0, data=0,
           sym_shift=0, assist_flip=-1, freq_o_hz=0.0, rate_o_hz=0.0, margin=3000,
-          feed_gap=1, kaid_word=None, switch_ms=0, switch_doppler=0.0, switch_rate=0.0, jerk=0):
+          feed_gap=1, kaid_word=None, switch_ms=0, switch_doppler=0.0, switch_rate=0.0, jerk=0,
+          code_frac_chips=0.25):
     fs_track = FS_BAND / 2 if band == 0 else FS_BAND
     decim = 10 if band == 0 else 2
     code_len = code_len or (1023 if band == 0 else 10230)
@@ -66,7 +67,7 @@ def build(name, band=0, slot=0, build_l5=0, seed=1, start_block=40, coh_log2=3, 
 
     # replica at S and the signal delayed by hyp decimated samples
     code_chip = 300 if band == 0 else 3000
-    code_frac = 1 << 38
+    code_frac = int(round(code_frac_chips * 2 ** 40))
     chip_rate_track = CHIP_RATE[band] / fs_track
     rep_chips = code_chip + code_frac / 2 ** 40
     sig_chips_s = rep_chips - hyp * decim * chip_rate_track
@@ -107,9 +108,41 @@ def build(name, band=0, slot=0, build_l5=0, seed=1, start_block=40, coh_log2=3, 
         sig_accel=int(round(accel_band * 2 ** 64)),
         sig_code0=int(round(sig_chips_0 * 2 ** 32)),
         sig_code_rate=int(round(code_rate_band * 2 ** 32)),
-        sig_code_accel=int(round(code_accel_band * 2 ** 32)),
+        sig_code_accel=int(round(code_accel_band * 2 ** 64)),
         data_on=data, data_period=data_period, sym_base=sym_base, assist_flip=assist_flip)
     return name, case
+
+
+# Sweep families: signal and code, and search length. Window centres sit on
+# quarter chips, so a delay on a hypothesis keeps a BOC half chip in one window.
+FAMILIES = {
+    "l1_ca": dict(band=0, code_kind=0, code_frac_chips=0.025),
+    "l1_boc": dict(band=0, code_kind=1, code_len=4092, boc=1, code_frac_chips=0.025),
+    "l5": dict(band=1, build_l5=1, code_kind=1, code_frac_chips=0.125, feed_gap=5),
+}
+LENGTHS = {
+    "n8m64": dict(coh_log2=3, noncoh=63, rate_step_hz=100.0, cn0=38.0),
+    "n8m4": dict(coh_log2=3, noncoh=3, rate_step_hz=100.0, cn0=44.0),
+    "n8m2": dict(coh_log2=3, noncoh=1, rate_step_hz=100.0, cn0=44.0),
+    "n128": dict(coh_log2=7, noncoh=0, rate_step_hz=30.0, cn0=32.0),
+}
+
+
+def sweep_case(name, family, length, rate_mid, bin_mid, delay_mid, seed):
+    """A residual inside the grid: rate one step below the prediction or one
+    and a half, Doppler two bins up or two and a half, delay on hypothesis 100
+    or midway to 101."""
+    settings = dict(FAMILIES[family])
+    settings.update(LENGTHS[length])
+    n_coh = 1 << settings["coh_log2"]
+    bin_hz = 500.0 / n_coh
+    step = settings["rate_step_hz"]
+    band = settings["band"]
+    long_block = settings["coh_log2"] == 7
+    settings["mf_shift"] = (3 if band else 2) if long_block else (2 if band else 0)
+    return build(name, seed=seed, res_rate=-(1.5 if rate_mid else 1.0) * step,
+                 res_freq=(2.5 if bin_mid else 2.0) * bin_hz, hyp=100.5 if delay_mid else 100.0,
+                 **settings)
 
 
 CASES = [
@@ -130,6 +163,12 @@ CASES = [
     build("acq_l5_rate", band=1, build_l5=1, coh_log2=4, noncoh=0, hyp=480.5, code_kind=1,
           res_freq=-25.0, res_rate=-90.0, rate_step_hz=60.0, seed=11, mf_shift=2, feed_gap=5,
           boc=0, cn0=44.0),
+    sweep_case("acq_sweep_l1_ca_mid", "l1_ca", "n8m4", True, True, True, seed=31),
+    sweep_case("acq_sweep_l1_boc_on", "l1_boc", "n8m4", False, False, False, seed=32),
+    sweep_case("acq_sweep_l1_boc_mid", "l1_boc", "n8m4", True, True, True, seed=33),
+    sweep_case("acq_sweep_l5_on", "l5", "n8m2", False, False, False, seed=34),
+    sweep_case("acq_sweep_l5_mid", "l5", "n8m2", True, True, True, seed=35),
+    sweep_case("acq_sweep_l1_long_mid", "l1_ca", "n128", True, True, True, seed=36),
     build("acq_mix_l5", band=1, build_l5=1, slot=0, coh_log2=3, noncoh=0, hyp=10.5,
           code_kind=1, res_freq=30.0, seed=12, mf_shift=2, feed_gap=5),
     build("acq_mix_l1", band=0, build_l5=1, slot=1, coh_log2=3, noncoh=0, hyp=300.5,
@@ -137,9 +176,22 @@ CASES = [
 ]
 
 
+# Long searches for the cpg_acqpost testbench, whose partial sums and expected
+# results dv/model/acq_drift.py writes when the test runs. The L5 bin spacing
+# puts bin 14 at 400 Hz.
+DRIFT_CASES = [
+    build("acq_drift_l5", band=1, build_l5=1, coh_log2=3, noncoh=63, bin_hz=400.0 / 6,
+          rate_step_hz=100.0, res_freq=400.0, hyp=100.0, code_kind=1, code_frac_chips=0.125,
+          cn0=38.0, mf_shift=2, seed=41, feed_gap=5),
+    build("acq_drift_l1_long", band=0, coh_log2=7, noncoh=63, rate_step_hz=30.0,
+          res_freq=2 * 500.0 / 128, res_rate=30.0, hyp=100.0, code_frac_chips=0.025, cn0=30.0,
+          mf_shift=2, seed=42),
+]
+
+
 def expect(path_case, path_expect):
-    case, x, r, det = acq_detector.run_case(path_case)
-    fixed = acq_fixed.search(case, x, r)
+    case, partial, det = acq_detector.run_case(path_case)
+    fixed = acq_fixed.post(case, partial)
     with open(path_expect, "w") as handle:
         handle.write("# detector and bit-exact record fields of %s, generated by "
                      "dv/model/acq_cases.py\n" % os.path.basename(path_case))
@@ -159,11 +211,14 @@ def main():
                                                       "cases"))
     parser.add_argument("--only", default="")
     options = parser.parse_args()
-    for name, case in CASES:
+    for name, case in CASES + DRIFT_CASES:
         if options.only and name not in options.only.split(","):
             continue
         path_case = os.path.join(options.out, name + ".case")
         acq_scenario.write_case(path_case, case, name)
+        if (name, case) in DRIFT_CASES:
+            print("%-22s case only, for the cpg_acqpost testbench" % name)
+            continue
         det, fixed = expect(path_case, os.path.join(options.out, name + ".expect"))
         stat_fixed = fixed["peaks"][0][0] / max(1, fixed["floor"])
         print("%-22s detector %.2f dB at (%d, %d, %d), bit-exact model %.2f dB" % (

@@ -34,11 +34,16 @@ def sat16(value):
 
 
 def search(case, x, r):
-    q, _, ms_len, total_ms = acq_scenario.search_constants(case)
+    _, _, ms_len, total_ms = acq_scenario.search_constants(case)
+    return post(case, acq_detector.correlations(x, r, ms_len, total_ms))
+
+
+def post(case, a):
+    """The block's search from the unscaled partial sums A[g, h]."""
+    q, _, _, total_ms = acq_scenario.search_constants(case)
     n_log2 = max(3, min(7, case["coh_log2"]))
     n_coh = 1 << n_log2
     blocks = total_ms // n_coh
-    a = acq_detector.correlations(x, r, ms_len, total_ms)
     a_i = np.rint(a.real).astype(np.int64)
     a_q = np.rint(a.imag).astype(np.int64)
 

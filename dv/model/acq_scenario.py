@@ -147,8 +147,13 @@ def band_codes(case, band_index):
         tri = np.where(n == 0, np.uint64(0), tri)
         phase = (np.uint64(case["sig_phase0"] & M64) + n * np.uint64(case["sig_freq"] & M64) +
                  tri * np.uint64(case["sig_accel"] & M64))
+        # The code acceleration is in 2^-64 chip, so floor(tri * accel / 2^32)
+        # is formed from the 32-bit halves of tri to stay inside 64 bits.
+        accel = np.int64(case["sig_code_accel"])
+        bend = ((tri >> np.uint64(32)).astype(np.int64) * accel +
+                (((tri & np.uint64(0xFFFFFFFF)).astype(np.int64) * accel) >> np.int64(32)))
         code = (np.uint64(case["sig_code0"] & M64) + n * np.uint64(case["sig_code_rate"] & M64) +
-                tri * np.uint64(case["sig_code_accel"] & M64))
+                bend.astype(np.uint64))
     chips_total = (code >> np.uint64(32)).astype(np.int64)
     length = case["code_len"]
     chip = chips_total % length
@@ -224,106 +229,211 @@ def segments(case):
     return segs
 
 
+class SlotNco:
+    """The slot's carrier and code NCOs under the NCO rules, stepped from m_S in
+    runs of any length. Each run gives, per tracking sample, the carrier index,
+    the full 64-bit phase and frequency, and the code state (period, chip,
+    fraction) and code rate."""
+
+    def __init__(self, case):
+        self.length = case["code_len"]
+        segs = segments(case)
+        first = segs[0]
+        self.pending = segs[1:]
+        self.freq_o = signed64(case["freq_o"])
+        self.step_o = signed64(case["rate_o"]) >> 8
+        self.r_p = signed64(first["r"])
+        self.jerk = first["j"]
+        self.g_seg = first["g"]
+        self.kaid = case["kaid"]
+        self.nominal = case["code_nom"]
+        self.phase = 0
+        self.freq = signed64(signed64(first["f"]) + self.freq_o)
+        self.x = case["code_chip"] * (1 << 40) + case["code_frac"]
+        self.period = case["code_period"]
+        self.g = self.code_rate()
+        self.n = 0
+
+        # the code starts half a step back, so the middle sample's replica
+        # stands for the window centre
+        self.back = self.g >> 1
+        self.x -= self.back
+        if self.x < 0:
+            self.x += self.length << 40
+            self.period -= 1
+
+    def code_rate(self):
+        return (self.nominal + ((self.freq * self.kaid) >> 62) + self.g_seg) & M40
+
+    def run(self, count):
+        n_first = self.n
+        n_last = n_first + count
+        index = np.zeros(count, dtype=np.int64)
+        phase = np.zeros(count, dtype=np.uint64)
+        freq = np.zeros(count, dtype=np.int64)
+        chip = np.zeros(count, dtype=np.int64)
+        frac = np.zeros(count, dtype=np.int64)
+        periods = np.zeros(count, dtype=np.int64)
+        rate = np.zeros(count, dtype=np.int64)
+        length = self.length
+        n = n_first
+        while n < n_last:
+            # piece up to the next block start or switch
+            end = min(n_last, (n // 1024 + 1) * 1024)
+            if self.pending and n < self.pending[0]["at"] < end:
+                end = self.pending[0]["at"]
+            pieces = end - n
+            lo = n - n_first
+            hi = end - n_first
+            i = np.arange(pieces, dtype=np.uint64)
+            step = (self.r_p >> 8) + self.step_o
+            with np.errstate(over="ignore"):
+                tri = (i * (i - np.uint64(1))) >> np.uint64(1)
+                tri = np.where(i == 0, np.uint64(0), tri)
+                p = (np.uint64(self.phase & M64) + i * np.uint64(self.freq & M64) +
+                     tri * np.uint64(step & M64))
+                f = np.int64(self.freq) + i.astype(np.int64) * np.int64(step)
+            index[lo:hi] = (p >> np.uint64(58)).astype(np.int64)
+            phase[lo:hi] = p
+            freq[lo:hi] = f
+            xs = self.x + np.arange(pieces, dtype=np.int64) * self.g
+            wraps = xs // (length << 40)
+            xs = xs - wraps * (length << 40)
+            chip[lo:hi] = xs >> 40
+            frac[lo:hi] = xs & M40
+            periods[lo:hi] = self.period + wraps
+            rate[lo:hi] = self.g
+            # state at the end of the piece
+            self.phase = (self.phase + pieces * self.freq + pieces * (pieces - 1) // 2 * step) & M64
+            self.freq = signed64(self.freq + pieces * step)
+            self.freq_o = signed64(self.freq_o + pieces * self.step_o)
+            self.x = self.x + pieces * self.g
+            self.period += self.x // (length << 40)
+            self.x %= length << 40
+            n = end
+            switch = bool(self.pending) and self.pending[0]["at"] == n
+            if n % 1024 == 0:
+                self.r_p = signed64(self.r_p + self.jerk)
+            if switch:
+                seg = self.pending.pop(0)
+                self.r_p = signed64(seg["r"])
+                self.jerk = seg["j"]
+                self.g_seg = seg["g"]
+                self.freq = signed64(seg["f"] + self.freq_o)
+            self.g = self.code_rate()
+        self.n = n_last
+        return dict(index=index, phase=phase, freq=freq, chip=chip, frac=frac, periods=periods,
+                    rate=rate)
+
+
 def slot_nco(case, n_samples):
     """Carrier index k(n) and code state (period, chip, fraction) for n = 0 .. n_samples - 1
     counted from m_S, under the NCO rules."""
-    length = case["code_len"]
-    segs = segments(case)
-    freq_o = signed64(case["freq_o"])
-    rate_o = signed64(case["rate_o"])
-    step_o = rate_o >> 8
-    f_p = signed64(segs[0]["f"])
-    r_p = signed64(segs[0]["r"])
-    jerk = segs[0]["j"]
-    g_seg = segs[0]["g"]
-    kaid = case["kaid"]
-    nominal = case["code_nom"]
-
-    def code_rate(freq):
-        return (nominal + ((freq * kaid) >> 62) + g_seg) & M40
-
-    phase = 0
-    freq = signed64(f_p + freq_o)
-    x = case["code_chip"] * (1 << 40) + case["code_frac"]
-    period = case["code_period"]
-    g = code_rate(freq)
-    index = np.zeros(n_samples, dtype=np.int64)
-    chip = np.zeros(n_samples, dtype=np.int64)
-    frac = np.zeros(n_samples, dtype=np.int64)
-    periods = np.zeros(n_samples, dtype=np.int64)
-    pending = segs[1:]
-    n = 0
-    while n < n_samples:
-        # piece up to the next block start or switch
-        end = min(n_samples, (n // 1024 + 1) * 1024)
-        if pending and n < pending[0]["at"] < end:
-            end = pending[0]["at"]
-        count = end - n
-        i = np.arange(count, dtype=np.uint64)
-        step = (r_p >> 8) + step_o
-        with np.errstate(over="ignore"):
-            tri = (i * (i - np.uint64(1))) >> np.uint64(1)
-            tri = np.where(i == 0, np.uint64(0), tri)
-            p = np.uint64(phase & M64) + i * np.uint64(freq & M64) + tri * np.uint64(step & M64)
-        index[n:end] = (p >> np.uint64(58)).astype(np.int64)
-        xs = x + np.arange(count, dtype=np.int64) * g
-        wraps = xs // (length << 40)
-        xs = xs - wraps * (length << 40)
-        chip[n:end] = xs >> 40
-        frac[n:end] = xs & M40
-        periods[n:end] = period + wraps
-        # state at the end of the piece
-        phase = (phase + count * freq + count * (count - 1) // 2 * step) & M64
-        freq = signed64(freq + count * step)
-        freq_o = signed64(freq_o + count * step_o)
-        x = x + count * g
-        period += x // (length << 40)
-        x %= length << 40
-        n = end
-        if n >= n_samples:
-            break
-        switch = bool(pending) and pending[0]["at"] == n
-        if n % 1024 == 0:
-            r_p = signed64(r_p + jerk)
-        if switch:
-            seg = pending.pop(0)
-            f_p = signed64(seg["f"])
-            r_p = signed64(seg["r"])
-            jerk = seg["j"]
-            g_seg = seg["g"]
-            freq = signed64(f_p + freq_o)
-        g = code_rate(freq)
-    return index, chip, frac, periods
+    state = SlotNco(case).run(n_samples)
+    return state["index"], state["chip"], state["frac"], state["periods"]
 
 
-def front_end(case, stream_i, stream_q):
-    """Decimated 4-bit codes and replica signs of a search, from the tracking
-    stream starting at m_S."""
-    q, d, ms_len, total_ms = search_constants(case)
-    n_samples = total_ms * q
-    index, chip, frac, periods = slot_nco(case, n_samples)
-    wiped_i = stream_i[:n_samples] * WIPE_COS[index] + stream_q[:n_samples] * WIPE_SIN[index]
-    wiped_q = stream_q[:n_samples] * WIPE_COS[index] - stream_i[:n_samples] * WIPE_SIN[index]
-    sum_i = wiped_i.reshape(-1, d).sum(axis=1)
-    sum_q = wiped_q.reshape(-1, d).sum(axis=1)
-    code_i = np.clip(sum_i >> case["fe_shift"], -8, 7)
-    code_q = np.clip(sum_q >> case["fe_shift"], -8, 7)
+def assist_bits(case, count):
+    """Assistance symbols 0 .. count - 1 as bits (1 for a sign of -1)."""
+    q = np.arange(count, dtype=np.int64)
+    return data_bits(case, case["sym_base"] + q) ^ (q == case["assist_flip"]).astype(np.int64)
 
-    # replica at the middle of each window
-    middle = np.arange(total_ms * ms_len, dtype=np.int64) * d + d // 2
-    primary = primary_code(case)
-    value = primary[chip[middle]]
+
+def replica_bits(case, chip, frac_msb, periods, assist):
+    """Replica bits (1 for -1) from the code position: chip, top fraction bit, period."""
+    value = primary_code(case)[chip]
     if case["boc"]:
-        value ^= (frac[middle] >> 39) & 1
+        value = value ^ frac_msb
     secondary = secondary_code(case)
-    epochs = periods[middle] - case["code_period"]
+    epochs = periods - case["code_period"]
     if len(secondary):
-        value ^= secondary[(case["code_sec"] + epochs) % len(secondary)]
+        value = value ^ secondary[(case["code_sec"] + epochs) % len(secondary)]
     if case["assist_en"]:
-        sym_len = max(1, case["sym_len"])
-        symbol = (case["sym_phase"] + epochs) // sym_len
-        words = assist_words(case, int(symbol.max()) // 128 + 1)
-        bits = np.array([(words[s >> 7] >> (s & 127)) & 1 for s in range(int(symbol.max()) + 1)],
-                        dtype=np.int64)
-        value ^= bits[symbol]
-    return 2 * code_i + 1, 2 * code_q + 1, 1 - 2 * value
+        symbol = (case["sym_phase"] + epochs) // max(1, case["sym_len"])
+        value = value ^ assist[symbol]
+    return value
+
+
+class SearchStream:
+    """The samples of a search, a run of milliseconds at a time.
+
+    Each run gives the block's front end bit for bit (4-bit decimated samples
+    and the replica at the middle sample of every window) and, from the same
+    band samples, the floating-point front end: every band sample wiped with
+    the slot NCO's exact phase, sums over the same windows and the replica at
+    the window centre."""
+
+    def __init__(self, case):
+        self.case = case
+        self.q, self.d, self.ms_len, self.total_ms = search_constants(case)
+        self.per_track = 2 if case["band"] == 0 else 1
+        self.nco = SlotNco(case)
+        self.offset = 1024 * case["start_block"] - case["first_index"]
+        self.done = 0
+        self.assist = assist_bits(case, 64)
+
+    def symbols_for(self, periods):
+        case = self.case
+        if not case["assist_en"]:
+            return
+        last = (case["sym_phase"] + int(periods.max()) - case["code_period"]) // max(
+            1, case["sym_len"])
+        if last >= len(self.assist):
+            self.assist = assist_bits(case, 2 * last + 64)
+
+    def run(self, ms):
+        case = self.case
+        count = ms * self.q
+        nco = self.nco.run(count)
+        first = self.offset + self.done
+        self.done += count
+        band = np.arange(self.per_track * first, self.per_track * (first + count), dtype=np.int64)
+        code_i, code_q = band_codes(case, band)
+        level_i = 2 * code_i + 1
+        level_q = 2 * code_q + 1
+        if self.per_track == 2:
+            stream_i = level_i[0::2] + level_i[1::2]
+            stream_q = level_q[0::2] + level_q[1::2]
+        else:
+            stream_i, stream_q = level_i, level_q
+
+        # block: table wipe-off, decimation sums, requantization
+        index = nco["index"]
+        wiped_i = stream_i * WIPE_COS[index] + stream_q * WIPE_SIN[index]
+        wiped_q = stream_q * WIPE_COS[index] - stream_i * WIPE_SIN[index]
+        sum_i = wiped_i.reshape(-1, self.d).sum(axis=1)
+        sum_q = wiped_q.reshape(-1, self.d).sum(axis=1)
+        x_i = 2 * np.clip(sum_i >> case["fe_shift"], -8, 7) + 1
+        x_q = 2 * np.clip(sum_q >> case["fe_shift"], -8, 7) + 1
+
+        # block replica at the middle sample of each window
+        middle = np.arange(count // self.d, dtype=np.int64) * self.d + self.d // 2
+        self.symbols_for(nco["periods"][middle] + 1)
+        rep = replica_bits(case, nco["chip"][middle], (nco["frac"][middle] >> 39) & 1,
+                           nco["periods"][middle], self.assist)
+
+        # Floating point: the tracking sample's phase belongs to the centre of
+        # its band samples, so an L1 pair is wiped at -F/4 and +F/4 around it.
+        turns = nco["phase"].astype(np.float64) * 2.0 ** -64
+        if self.per_track == 2:
+            quarter = nco["freq"].astype(np.float64) * 2.0 ** -66
+            turns = np.stack((turns - quarter, turns + quarter), axis=1).reshape(-1)
+        wiped = (level_i + 1j * level_q) * np.exp(-2j * np.pi * turns)
+        x_float = wiped.reshape(-1, self.d * self.per_track).sum(axis=1)
+
+        # Floating-point replica at the window centre, half a code step before
+        # the middle sample, in 2^-41 chip. It takes the code position without
+        # the block's start offset and the code rate at that sample.
+        length = case["code_len"]
+        position = (2 * ((nco["chip"][middle] << 40) + nco["frac"][middle] + self.nco.back) -
+                    nco["rate"][middle])
+        periods = nco["periods"][middle].copy()
+        under = position < 0
+        position[under] += length << 41
+        periods[under] -= 1
+        over = position >= length << 41
+        position[over] -= length << 41
+        periods[over] += 1
+        rep_float = replica_bits(case, position >> 41, (position >> 40) & 1, periods, self.assist)
+        return dict(x_i=x_i, x_q=x_q, rep=1 - 2 * rep, x_float=x_float,
+                    rep_float=1 - 2 * rep_float)

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .codes import chip_values
-from .nco import BAND_L1, BLOCK, COS_TABLE, SIN_TABLE, Channel, NcoState, Schedule, signed
+from .nco import BAND_L1, BLOCK, COS_TABLE, ONE_CHIP, SIN_TABLE, Channel, NcoState, Schedule, code_rate, signed
 
 MILLISECOND = {BAND_L1: 20460, 1: 40920}
 DECIMATION = {BAND_L1: 10, 1: 2}
@@ -74,6 +74,18 @@ class SearchResult:
         return self.peaks[0][0] / self.floor if self.floor else float("inf")
 
 
+def back_off(state, target):
+    """Start the code half a code step before C_S (floor(G / 2)), so that the
+    replica at a window's middle sample stands for the window centre."""
+    position = state.chip * ONE_CHIP + state.frac - (code_rate(state, target) >> 1)
+    if position < 0:
+        position += target.length * ONE_CHIP
+        state.period = (state.period - 1) & 0xFFFFFFFF
+        if target.sec_length:
+            state.sec_index = (state.sec_index - 1) % target.sec_length
+    state.chip, state.frac = divmod(position, ONE_CHIP)
+
+
 class Search:
     """One search of a slot over its band's tracking stream."""
 
@@ -90,6 +102,7 @@ class Search:
                          rate_p=signed(first.rate, 64), rate_o=config.rate_o, jerk=signed(first.jerk, 32),
                          code_seg=signed(first.code, 32), code_dll=0, period=config.period, chip=config.chip,
                          frac=config.frac, sec_index=config.sec_index, pn=1)
+        back_off(state, target)
         self.schedule = Schedule(start_block=config.start_block, state=state, segments=list(rest))
         self.channel = Channel(target, self.schedule)
 

@@ -131,6 +131,8 @@ task automatic band_code(input int slot, input longint unsigned n, output int co
   longint unsigned triangle;
   longint unsigned phase;
   longint unsigned code;
+  longint accel;
+  longint bend;
   longint chips;
   longint chip;
   longint period;
@@ -146,8 +148,11 @@ task automatic band_code(input int slot, input longint unsigned n, output int co
   longint value_q;
   triangle = (n == 0) ? 0 : (n * (n - 1)) >> 1;
   phase = get(slot, "sig_phase0") + n * get(slot, "sig_freq") + triangle * get(slot, "sig_accel");
-  code = get(slot, "sig_code0") + n * get(slot, "sig_code_rate") + triangle * get(slot,
-                                                                               "sig_code_accel");
+  // The code acceleration is in 2^-64 chip, so floor(triangle * accel / 2^32)
+  // is formed from the 32-bit halves of triangle to stay inside 64 bits.
+  accel = get(slot, "sig_code_accel");
+  bend = longint'(triangle >> 32) * accel + ((longint'(triangle & 64'hffff_ffff) * accel) >>> 32);
+  code = get(slot, "sig_code0") + n * get(slot, "sig_code_rate") + bend;
   chips = longint'(code >> 32);
   length = get(slot, "code_len");
   chip = chips % length;

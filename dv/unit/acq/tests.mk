@@ -22,6 +22,14 @@ $(eval $(call acq_test,acq_l1_assist_shift,tb_acq,+test=case +case0=$(ACQ_CASES)
 $(eval $(call acq_test,acq_l5_basic,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_l5_basic.case,6,900,))
 $(eval $(call acq_test,acq_l5_rate,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_l5_rate.case,7,900,))
 
+# residual inside the grid (rate, Doppler and delay on or midway), as in the sweep below
+$(eval $(call acq_test,acq_sweep_l1_ca_mid,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_sweep_l1_ca_mid.case,21,600,))
+$(eval $(call acq_test,acq_sweep_l1_boc_on,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_sweep_l1_boc_on.case,22,600,))
+$(eval $(call acq_test,acq_sweep_l1_boc_mid,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_sweep_l1_boc_mid.case,23,600,))
+$(eval $(call acq_test,acq_sweep_l5_on,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_sweep_l5_on.case,24,900,))
+$(eval $(call acq_test,acq_sweep_l5_mid,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_sweep_l5_mid.case,25,900,))
+$(eval $(call acq_test,acq_sweep_l1_long_mid,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_sweep_l1_long_mid.case,26,900,))
+
 # directed checks
 $(eval $(call acq_test,acq_mf_load,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_mix_l5.case +case1=$(ACQ_CASES)/acq_mix_l1.case,8,900,))
 $(eval $(call acq_test,acq_late,tb_acq,+test=late +case0=$(ACQ_CASES)/acq_l1_basic.case,9,300,))
@@ -34,3 +42,12 @@ $(eval $(call acq_test,acq_underrun,tb_acq,+test=underrun +case0=$(ACQ_CASES)/ac
 
 # the same testbench under Verilator, for coverage
 $(eval $(call acq_test,acq_l1_basic_verilator,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_basic.case,14,600,verilator))
+
+# Outside CI: the residual sweep on the bit-exact model (48 points, N = 8 with
+# M = 64 and one 128-ms block, about 10 minutes at JOBS=2)
+ACQ_SWEEP_OUT ?= build/acq_sweep
+
+.PHONY: acq-sweep
+
+acq-sweep:
+	@cd dv/model && $(PYTHON) acq_sweep.py --jobs $(JOBS) --out $(abspath $(ACQ_SWEEP_OUT))/sweep.txt
