@@ -274,7 +274,7 @@ module cpg_acqmf_nco (
   wire [`CPG_CODE_FRAC_W:0] back_diff = {1'b0, code_frac} - {2'b00, code_rate_reg[GW-1:1]};
   wire back_borrow = back_diff[`CPG_CODE_FRAC_W];
   wire back_epoch = back_borrow && (code_chip == {CW{1'b0}});
-  wire [XW:0] back_sec_last = sec_len - 1'b1;
+  wire [XW-1:0] back_sec_last = sec_len[XW-1:0] - 1'b1;
 
   always @(posedge clk) begin
     if (state_reg == E_INIT_BACK) begin
@@ -282,7 +282,7 @@ module cpg_acqmf_nco (
       back_chip_reg <= !back_borrow ? code_chip : (back_epoch ? code_len - 1'b1 : code_chip - 1'b1);
       back_period_reg <= back_epoch ? code_period - 1'b1 : code_period;
       back_sec_reg    <= (!back_epoch || sec_none) ? code_sec :
-          ((code_sec == {XW{1'b0}}) ? back_sec_last[XW-1:0] : code_sec - 1'b1);
+          ((code_sec == {XW{1'b0}}) ? back_sec_last : code_sec - 1'b1);
       back_wrap_reg <= back_epoch;
     end
   end

@@ -32,7 +32,7 @@ def build(name, band=0, slot=0, build_l5=0, seed=1, start_block=40, coh_log2=3, 
           pred_rate=0.0, res_freq=0.0, res_rate=0.0, hyp=100.5, cn0=48.0, data=0,
           sym_shift=0, assist_flip=-1, freq_o_hz=0.0, rate_o_hz=0.0, margin=3000,
           feed_gap=1, kaid_word=None, switch_ms=0, switch_doppler=0.0, switch_rate=0.0, jerk=0,
-          code_frac_chips=0.25):
+          code_frac_chips=0.25, code_chip=None, base_periods=4000):
     fs_track = FS_BAND / 2 if band == 0 else FS_BAND
     decim = 10 if band == 0 else 2
     code_len = code_len or (1023 if band == 0 else 10230)
@@ -66,7 +66,8 @@ def build(name, band=0, slot=0, build_l5=0, seed=1, start_block=40, coh_log2=3, 
     n_s = margin * band_per_track
 
     # replica at S and the signal delayed by hyp decimated samples
-    code_chip = 300 if band == 0 else 3000
+    if code_chip is None:
+        code_chip = 300 if band == 0 else 3000
     code_frac = int(round(code_frac_chips * 2 ** 40))
     chip_rate_track = CHIP_RATE[band] / fs_track
     rep_chips = code_chip + code_frac / 2 ** 40
@@ -75,7 +76,6 @@ def build(name, band=0, slot=0, build_l5=0, seed=1, start_block=40, coh_log2=3, 
     rate_true = pred_rate + rate_o_hz + res_rate
     code_rate_band = (CHIP_RATE[band] + f_true * KAID[band]) / FS_BAND
     code_accel_band = rate_true * KAID[band] / FS_BAND ** 2
-    base_periods = 4000
     sig_chips_0 = base_periods * code_len + sig_chips_s - n_s * code_rate_band
     freq_band = f_true / FS_BAND - rate_true * n_s / FS_BAND ** 2
     accel_band = rate_true / FS_BAND ** 2
@@ -169,6 +169,13 @@ CASES = [
     sweep_case("acq_sweep_l5_on", "l5", "n8m2", False, False, False, seed=34),
     sweep_case("acq_sweep_l5_mid", "l5", "n8m2", True, True, True, seed=35),
     sweep_case("acq_sweep_l1_long_mid", "l1_ca", "n128", True, True, True, seed=36),
+    # C_S less than half a code step after an epoch, so the slot's code starts
+    # in the previous period (secondary index 9, symbol position 19 of symbol -1)
+    build("acq_l5_epoch_start", band=1, build_l5=1, coh_log2=3, noncoh=0, hyp=40.0, code_kind=1,
+          code_chip=0, code_frac_chips=0.05, sec_len=10, res_freq=20.0, seed=14, mf_shift=2,
+          feed_gap=5),
+    build("acq_l1_epoch_assist", coh_log2=5, noncoh=0, hyp=100.5, code_chip=0, code_frac_chips=0.01,
+          data=1, assist=1, base_periods=4001, res_freq=-15.0, seed=17, cn0=45.0),
     build("acq_mix_l5", band=1, build_l5=1, slot=0, coh_log2=3, noncoh=0, hyp=10.5,
           code_kind=1, res_freq=30.0, seed=12, mf_shift=2, feed_gap=5),
     build("acq_mix_l1", band=0, build_l5=1, slot=1, coh_log2=3, noncoh=0, hyp=300.5,

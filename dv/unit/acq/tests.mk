@@ -21,6 +21,8 @@ $(eval $(call acq_test,acq_l1_boc,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_b
 $(eval $(call acq_test,acq_l1_assist_shift,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_assist_shift.case,5,600,))
 $(eval $(call acq_test,acq_l5_basic,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_l5_basic.case,6,900,))
 $(eval $(call acq_test,acq_l5_rate,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_l5_rate.case,7,900,))
+$(eval $(call acq_test,acq_l5_epoch_start,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_l5_epoch_start.case,17,900,))
+$(eval $(call acq_test,acq_l1_epoch_assist,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_epoch_assist.case,18,600,))
 
 # residual inside the grid (rate, Doppler and delay on or midway), as in the sweep below
 $(eval $(call acq_test,acq_sweep_l1_ca_mid,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_sweep_l1_ca_mid.case,21,600,))
