@@ -32,6 +32,16 @@ $(eval $(call acq_test,acq_sweep_l5_on,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES
 $(eval $(call acq_test,acq_sweep_l5_mid,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_sweep_l5_mid.case,25,900,))
 $(eval $(call acq_test,acq_sweep_l1_long_mid,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_sweep_l1_long_mid.case,26,900,))
 
+# drift-compensated non-coherent sums over 64 blocks, cpg_acqpost fed by the model
+ACQ_POST_FILES := dv/unit/acq/files_post.f
+ACQ_MODEL := $(abspath dv/model)
+TESTS += acq_drift_l5
+acq_drift_l5_FILES := $(ACQ_POST_FILES)
+acq_drift_l5_TOP := tb_acqpost
+acq_drift_l5_ARGS := +case=$(ACQ_CASES)/acq_drift_l5.case +model=$(ACQ_MODEL)
+acq_drift_l5_SEED := 30
+acq_drift_l5_TIMEOUT := 900
+
 # directed checks
 $(eval $(call acq_test,acq_mf_load,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_mix_l5.case +case1=$(ACQ_CASES)/acq_mix_l1.case,8,900,))
 $(eval $(call acq_test,acq_late,tb_acq,+test=late +case0=$(ACQ_CASES)/acq_l1_basic.case,9,300,))
@@ -46,10 +56,23 @@ $(eval $(call acq_test,acq_underrun,tb_acq,+test=underrun +case0=$(ACQ_CASES)/ac
 $(eval $(call acq_test,acq_l1_basic_verilator,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_basic.case,14,600,verilator))
 
 # Outside CI: the residual sweep on the bit-exact model (48 points, N = 8 with
-# M = 64 and one 128-ms block, about 10 minutes at JOBS=2)
+# M = 64 and one 128-ms block, about 20 minutes at JOBS=2 on a busy machine),
+# and the L1 search of 64 blocks of 128 ms with cpg_acqpost fed by the model
+# (135 million cycles, about 12 minutes)
 ACQ_SWEEP_OUT ?= build/acq_sweep
 
-.PHONY: acq-sweep
+.PHONY: acq-sweep acq-drift-long
 
 acq-sweep:
 	@cd dv/model && $(PYTHON) acq_sweep.py --jobs $(JOBS) --out $(abspath $(ACQ_SWEEP_OUT))/sweep.txt
+
+acq_drift_l1_long_FILES := $(ACQ_POST_FILES)
+acq_drift_l1_long_TOP := tb_acqpost
+acq_drift_l1_long_ARGS := +case=$(ACQ_CASES)/acq_drift_l1_long.case +model=$(ACQ_MODEL) +cycles=400000000
+acq_drift_l1_long_SEED := 31
+acq_drift_l1_long_TIMEOUT := 7200
+
+acq-drift-long:
+	@$(shell mkdir -p $(TEST_OUT)/long)$(file >$(TEST_OUT)/long/manifest.tsv,$(call test_row,acq_drift_l1_long))
+	@$(PYTHON) scripts/run_tests.py --manifest $(TEST_OUT)/long/manifest.tsv --out $(TEST_OUT)/long \
+	  --jobs 1 --xfail dv/xfail.list
