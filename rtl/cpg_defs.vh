@@ -76,7 +76,7 @@
 // replica weights
 `define CPG_REPLICA_W 7
 `define CPG_REPLICA_ONE 32
-`define CPG_WEIGHT_W 5
+`define CPG_WEIGHT_W 6
 
 // correlator
 `define CPG_WIPE_W 13

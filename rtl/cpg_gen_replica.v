@@ -60,14 +60,19 @@ module cpg_gen_replica #(
     value_b2_reg  <= value_b;
   end
 
-  // Weight w = min(31, f1 * W >> 40), W = 640 on L1 and 128 on L5
+  // Weight w = min(32, (f1 * W + 2^39) >> 40), W = 640 on L1 and 128 on L5.
+  // W is 5 * 2^7 on L1, so we scale by 5 and take the weight from bit 33 up,
+  // rounded by a half at bit 32.
+  localparam [FW+2:0] WEIGHT_ROUND = {{(FW + 2) {1'b0}}, 1'b1} << (FW - 8);
+  localparam [9:0] WEIGHT_FULL = 10'd32;
+
   // the low bits only carry into the weight
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [FW+2:0] scaled = L5_BAND ? {3'b000, edge_frac_reg} :
-      ({3'b000, edge_frac_reg} + {1'b0, edge_frac_reg, 2'b00});
+  wire [FW+2:0] scaled = (L5_BAND ? {3'b000, edge_frac_reg} :
+      ({3'b000, edge_frac_reg} + {1'b0, edge_frac_reg, 2'b00})) + WEIGHT_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [9:0] weight_full = scaled[FW+2:FW-7];
-  wire [WW-1:0] weight = (weight_full > 10'd31) ? 5'd31 : weight_full[WW-1:0];
+  wire [WW-1:0] weight = (weight_full > WEIGHT_FULL) ? WEIGHT_FULL[WW-1:0] : weight_full[WW-1:0];
 
   reg [WW-1:0] weight_reg;
   reg has_edge3_reg;
@@ -80,7 +85,7 @@ module cpg_gen_replica #(
   end
 
   // r = b * (2w - 32) across an edge, else 32 b
-  wire [RW-1:0] magnitude = has_edge3_reg ? ({1'b0, weight_reg, 1'b0} - 7'd32) : 7'd32;
+  wire [RW-1:0] magnitude = has_edge3_reg ? ({weight_reg, 1'b0} - 7'd32) : 7'd32;
   reg  [RW-1:0] replica_reg;
 
   always @(posedge clk) begin

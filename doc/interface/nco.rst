@@ -146,9 +146,15 @@ the addition) and fraction ``f`` (40 bits).
   ``a = -c[(ch - 1) mod L]``, ``b = c[ch]``.
 
 If ``f1 < G`` and ``a != b`` the window holds an edge, and with
-``w = min(31, (f1 * W) >> 40)`` the replica is ``r = a * (32 - w) + b * w``.
-Otherwise ``r = 32 * b``. ``W`` is 640 on L1 (20 samples per chip) and 128 on L5
-(4 samples per chip). ``r`` lies in -32 to +32.
+``w = min(32, (f1 * W + 2^39) >> 40)`` the replica is
+``r = a * (32 - w) + b * w``. Otherwise ``r = 32 * b``. ``W`` is 640 on L1 (20
+samples per chip) and 128 on L5 (4 samples per chip). ``r`` lies in -32 to +32.
+
+The weight is rounded to the nearest 32nd. Truncating it would move a replica
+edge late by up to one weight step (1/32 sample), half a step on average, and
+at zero Doppler, where the edges keep their place in the sample grid, the DLL
+would settle off the truth by that much (up to 0.008 chip on L5). A weight of
+32 gives the same value as a window without an edge.
 
 Correlator taps
 ~~~~~~~~~~~~~~~

@@ -28,6 +28,8 @@ REPLICA_ONE = DEFS["REPLICA_ONE"]
 
 # edge weight scale: 32 times the nominal samples per chip
 EDGE_SCALE = {BAND_L1: 640, BAND_L5: 128}
+# half a weight step, so the weight is rounded
+WEIGHT_ROUND = 1 << (FRAC_W - 1)
 
 
 def wrap(value, width):
@@ -378,7 +380,7 @@ class ScalarChannel:
                 past = fraction
                 before, after = values[(index - 1) % length], values[index]
             if past < g_rate and before != after:
-                weight = min(31, (past * EDGE_SCALE[band]) >> FRAC_W)
+                weight = min(REPLICA_ONE, (past * EDGE_SCALE[band] + WEIGHT_ROUND) >> FRAC_W)
                 replica[offset] = before * (REPLICA_ONE - weight) + after * weight
             else:
                 replica[offset] = REPLICA_ONE * after
@@ -583,7 +585,7 @@ class Channel:
                 before = values[(index - 1) % length]
                 after = values[index]
             edge = (past < piece.g_rate) & (before != after)
-            weight = np.minimum(31, (past * EDGE_SCALE[target.band]) >> FRAC_W)
+            weight = np.minimum(REPLICA_ONE, (past * EDGE_SCALE[target.band] + WEIGHT_ROUND) >> FRAC_W)
             replica[lo - first:hi - first] = np.where(
                 edge, before * (REPLICA_ONE - weight) + after * weight, REPLICA_ONE * after)
 

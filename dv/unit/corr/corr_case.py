@@ -157,7 +157,7 @@ class Channel:
         else:
             f1, a, b = f, c(ch - 1), c(ch)
         if f1 < self.G and a != b:
-            w = min(31, (f1 * self.weight) >> 40)
+            w = min(32, (f1 * self.weight + (1 << 39)) >> 40)
             return a * (32 - w) + b * w
         return 32 * b
 
