@@ -133,15 +133,20 @@ def settle(band, doppler, hard, arguments):
     return errors
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+def sweep_options(parser):
+    """The sweep's settings, shared with the run on the correlator lanes."""
     parser.add_argument("--steps", type=int, default=16, help="true delays per tracking sample")
     parser.add_argument("--reach", type=int, default=9, help="replica offsets each side, in steps")
     parser.add_argument("--ms", type=float, default=5.0, help="samples per delay, milliseconds")
     parser.add_argument("--cn0", type=float, default=70.0, help="dB-Hz")
     parser.add_argument("--window", type=float, default=1.0, help="front-end window, band samples")
-    parser.add_argument("--doppler", type=float, nargs="+", default=[0.0, 2.0], help="Hz")
     parser.add_argument("--seed", type=int, default=11)
+    return parser
+
+
+def main():
+    parser = sweep_options(argparse.ArgumentParser(description=__doc__.splitlines()[0]))
+    parser.add_argument("--doppler", type=float, nargs="+", default=[0.0, 2.0], help="Hz")
     parser.add_argument("--verbose", action="store_true", help="print every delay")
     arguments = parser.parse_args()
 

@@ -254,6 +254,25 @@ module tb_corr;
     overrun_dumps = 0;
   endtask
 
+  // One sample a line as in a model case: I in bits 11:6, Q in bits 5:0
+  task automatic read_samples(input string path);
+    int fd;
+    logic [11:0] word;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $error("cannot open sample file %s", path);
+      $display("RESULT: FAIL");
+      $finish;
+    end
+    while ($fscanf(
+        fd, "%h", word
+    ) == 1) begin
+      sample_word.push_back(word);
+      sample_bad.push_back(1'b0);
+    end
+    $fclose(fd);
+  endtask
+
   task automatic read_case(input string path);
     int fd;
     string line, key;
@@ -358,6 +377,11 @@ module tb_corr;
           exp_snap[ch].push_back(wide[`CPG_SNAP_W-1:0]);
         end
         "samples": void'($sscanf(line, "samples %d", sample_seed));
+        "sample_file": begin
+          string sample_path;
+          void'($sscanf(line, "sample_file %s", sample_path));
+          read_samples(sample_path);
+        end
         "missing": begin
           void'($sscanf(line, "missing %d", la));
           missing_q.push_back(la);
@@ -782,6 +806,10 @@ module tb_corr;
   // ---------------------------------------------------------------------------
   // Output monitors
   // ---------------------------------------------------------------------------
+  // +dump_log: every dump taken, as channel and word
+  int dump_log = 0;
+  longint max_cycles = 4_000_000;
+
   function automatic bit stalled();
     foreach (stall_start[n]) if (stream_at >= stall_start[n] && stream_at < stall_end[n]) return 1;
     return 0;
@@ -826,6 +854,7 @@ module tb_corr;
             errors++;
           end
         end
+        if (dump_log != 0) $fwrite(dump_log, "%0d %h\n", ch, got);
         got_dumps[ch]++;
         // the loop's correction for this dump, due two blocks after its epoch block
         if (trigger_q[ch].size() > 0) begin
@@ -933,11 +962,25 @@ module tb_corr;
     string path;
     string name;
     string root;
+    string sweep_band;
     logic [31:0] value;
     int lanes_finished;
-    if ($value$plusargs("model_case=%s", name)) begin
+    if (!$value$plusargs("root=%s", root)) root = ".";
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($value$plusargs("dump_log=%s", path)) dump_log = $fopen(path, "w");
+    if ($value$plusargs("bias_sweep=%s", sweep_band)) begin
+      // the zero-Doppler delay sweep of the code-bias check, written by its script
+      dump_log = $fopen("bias_dumps.txt", "w");
+      if ($system(
+              {"python3 ", root, "/dv/unit/bias/bias_lane.py write --band ", sweep_band, " --out bias"}
+          ) != 0) begin
+        $error("the sweep case was not written");
+        $display("RESULT: FAIL");
+        $finish;
+      end
+      read_case("bias/case.txt");
+    end else if ($value$plusargs("model_case=%s", name)) begin
       // the reference model writes the case into this run's folder
-      if (!$value$plusargs("root=%s", root)) root = ".";
       if ($system(
               {"PYTHONPATH=", root, "/dv/model python3 -m cpg_model lane-cases --out model ", name}
           ) != 0) begin
@@ -1040,7 +1083,7 @@ module tb_corr;
       @(posedge clk);
       lanes_finished = 0;
       foreach (lanes_used[n]) if (next_done[lanes_used[n]] > last_block) lanes_finished++;
-      if (cycle > 64'd4_000_000) begin
+      if (cycle > max_cycles) begin
         $error("timeout: lanes stopped before block %0d", last_block);
         errors++;
         break;
@@ -1132,6 +1175,16 @@ module tb_corr;
       if (exp_dump[ch].size() > 0 || exp_snap[ch].size() > 0) begin
         $display("channel %0d: %0d dumps, %0d snapshots checked", ch, exp_dump[ch].size(),
                  exp_snap[ch].size());
+      end
+    end
+    if (dump_log != 0) $fclose(dump_log);
+    if (sweep_band != "") begin
+      if ($system(
+              {"python3 ", root, "/dv/unit/bias/bias_lane.py check --band ", sweep_band,
+                   " --out bias --dumps bias_dumps.txt"}
+          ) != 0) begin
+        $error("code-bias sweep on the lanes failed");
+        errors++;
       end
     end
     if (errors == 0) begin
