@@ -1105,6 +1105,8 @@ module tb_top;
     finish();
   endtask
 
+  `include "tb_top_bias_tests.svh"
+
   // ---------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------
@@ -1125,6 +1127,7 @@ module tb_top;
       "segment": test_track("segment");
       "bias": test_track("bias");
       "bias_zero": test_track("bias_zero");
+      "bias_pull": test_bias_pull();
       "search_l1": test_search("l1");
       "search_l5": test_search("l5");
       "handover": test_handover();

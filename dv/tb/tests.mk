@@ -212,3 +212,19 @@ top_bias_zero_l1l5_TOP := tb_top
 top_bias_zero_l1l5_ARGS := +test=bias_zero +reset_sync_edges=2 +bias +end_count=8300000 +max_cycles=80000000
 top_bias_zero_l1l5_SEED := 44
 top_bias_zero_l1l5_TIMEOUT := 36000
+
+# Code pull-in from 0.1 chip at zero Doppler with a 40 Hz DLL and the bias over
+# the records after the first 30. A 60-ms run takes three to eight minutes, so
+# it runs through make test-bias.
+BIAS_TESTS += top_bias_pull_l1 top_bias_pull_l1l5
+top_bias_pull_l1_FILES := dv/tb/files_l1.f
+top_bias_pull_l1_TOP := tb_top
+top_bias_pull_l1_ARGS := +test=bias_pull +reset_sync_edges=2 +end_count=2440000 +max_cycles=30000000
+top_bias_pull_l1_SEED := 45
+top_bias_pull_l1_TIMEOUT := 1800
+
+top_bias_pull_l1l5_FILES := dv/tb/files_l1l5.f
+top_bias_pull_l1l5_TOP := tb_top
+top_bias_pull_l1l5_ARGS := +test=bias_pull +reset_sync_edges=2 +end_count=2440000 +max_cycles=30000000
+top_bias_pull_l1l5_SEED := 46
+top_bias_pull_l1l5_TIMEOUT := 1800

@@ -5,7 +5,7 @@ from dataclasses import asdict, dataclass, field
 import numpy as np
 
 from . import codes
-from .nco import BAND_L1, BAND_L5, BLOCK, Schedule
+from .nco import BAND_L1, BAND_L5, BLOCK, ONE_CHIP, Schedule, wrap
 from .signal import (NOISE_SIGMA, Satellite, aiding_ratio, amplitude, nominal_code_rate, quantize,
                      truth_state)
 
@@ -61,6 +61,10 @@ class ScenarioSpec:
     pll_bw: float = 15.0
     dll_bw: float = 1.0
     window: float = 0.0
+    # channels start this many chips ahead of the truth
+    code_offset: float = 0.0
+    # epochs left out of the code bias, None for the first 20 of a run over 40
+    settle_epochs: int = None
 
     @property
     def l5(self):
@@ -76,6 +80,16 @@ class ScenarioSpec:
             data = json.load(handle)
         data["satellites"] = [SatelliteSpec(**item) for item in data["satellites"]]
         return cls(**data)
+
+
+def shift_code(state, target, chips):
+    """Move the code phase of a state by chips, carrying into the chip index and period."""
+    span = target.length * ONE_CHIP
+    position = state.chip * ONE_CHIP + state.frac + int(round(chips * ONE_CHIP))
+    periods, position = divmod(position, span)
+    state.period = wrap(state.period + periods, 32)
+    state.sec_index = (state.sec_index + periods) % max(1, target.sec_length)
+    state.chip, state.frac = position // ONE_CHIP, position % ONE_CHIP
 
 
 class Scenario:
@@ -171,6 +185,8 @@ class Scenario:
         target = self.target(index)
         state = truth_state(self.satellites[index], BLOCK * start_block, target.k_aid, target.g_nom)
         state.pn = seed_pn
+        if self.spec.code_offset:
+            shift_code(state, target, self.spec.code_offset)
         return target, Schedule(start_block=start_block, state=state, run=run)
 
     def epochs(self, band, first_block, last_block):

@@ -15,6 +15,8 @@ NOMINAL = 40920000
 TIME_SET = dict(seconds=1234, samples=5000000, frac=0x40000000, rate=1000)
 MODE_PLL = 3
 SPACING = {BAND_L1: (4, 10), BAND_L5: (2, 5)}
+PULL = dict(ms=60, dll_bw=40.0, settle=30)
+PULL_LIMIT = 0.005
 
 
 def channel_band(channel):
@@ -34,7 +36,7 @@ def make_satellite(rng, channel, cn0):
                          carrier_phase=float(rng.uniform(0, 1)), cn0=cn0, code_seed=1000 + channel)
 
 
-def zero_doppler_satellite(rng, channel, offset):
+def zero_doppler_satellite(rng, channel, offset, cn0=40.0):
     """A static signal whose code phase is offset tracking samples past a whole chip at every tracking sample.
 
     An L1 tracking sample stands for band time 2m + 1/2, a quarter of an L1
@@ -43,9 +45,9 @@ def zero_doppler_satellite(rng, channel, offset):
     band = channel_band(channel)
     if band == BAND_L1:
         return SatelliteSpec(channel=channel, band=band, prn=channel + 1, code_phase=300.0 + (offset - 0.25) / 20,
-                             carrier_phase=float(rng.uniform(0, 1)), cn0=40.0, code_seed=1000 + channel)
+                             carrier_phase=float(rng.uniform(0, 1)), cn0=cn0, code_seed=1000 + channel)
     return SatelliteSpec(channel=channel, band=band, code_length=10230, secondary_length=10,
-                         code_phase=3000.0 + offset / 4, carrier_phase=float(rng.uniform(0, 1)), cn0=40.0,
+                         code_phase=3000.0 + offset / 4, carrier_phase=float(rng.uniform(0, 1)), cn0=cn0,
                          code_seed=1000 + channel)
 
 
@@ -56,6 +58,7 @@ def named_spec(name, build, seed=None, length_ms=None):
     segments = []
     dll_bw = 1.0
     window = 0.0
+    extra = {}
     if name == "track_one":
         satellites = [make_satellite(rng, 0, 40.0)]
         milliseconds = 4
@@ -75,6 +78,15 @@ def named_spec(name, build, seed=None, length_ms=None):
         milliseconds = 202
         dll_bw = 0.1
         window = 1.0
+    elif name == "bias_pull":
+        # the code starts 0.1 chip off and a wide DLL pulls it in; the high C/N0
+        # keeps the noise of the settled mean well under the bias we look for
+        satellites = [zero_doppler_satellite(rng, channel, 0.3, cn0=70.0)
+                      for channel in ([0, 24] if build == "l1l5" else [0])]
+        milliseconds = PULL["ms"]
+        dll_bw = PULL["dll_bw"]
+        window = 1.0
+        extra = dict(code_offset=0.1, settle_epochs=PULL["settle"])
     else:
         raise SystemExit(f"unknown scenario {name}")
     if length_ms:
@@ -82,7 +94,7 @@ def named_spec(name, build, seed=None, length_ms=None):
     return ScenarioSpec(name=name, build=build, seed=int(rng.integers(1, 1 << 30)),
                         counts=40920 * milliseconds, satellites=satellites,
                         epoch_start=40920, epoch_period=40920, segments=segments, dll_bw=dll_bw,
-                        window=window)
+                        window=window, **extra)
 
 
 def write_scenario(name, build, folder, seed=None, length_ms=None):
@@ -310,8 +322,8 @@ def expected_records(folder, start_block, last_count, invalid_counts=()):
     return spec, scenario, tracked, expected
 
 
-def code_bias(spec, scenario, records, channels):
-    """Mean and spread of the code-phase error against the truth after the first 20 epochs."""
+def code_errors(spec, scenario, records, channels):
+    """Code-phase error of every record against the truth, in chips, by channel."""
     result = {}
     for index, item in enumerate(spec.satellites):
         errors = []
@@ -324,9 +336,33 @@ def code_bias(spec, scenario, records, channels):
             truth = scenario.satellites[index].chips(float(record.count))
             errors.append(((measured - truth + length / 2) % length) - length / 2)
         if errors:
-            settled = errors[20:] if len(errors) > 40 else errors
-            result[item.channel] = (float(np.mean(settled)), float(np.std(settled)), len(settled))
+            result[item.channel] = errors
     return result
+
+
+def code_bias(spec, errors_by_channel):
+    """Mean and spread of the code-phase error once settled.
+
+    A scenario without its own settling length leaves out the first 20 epochs
+    of a run over 40.
+    """
+    result = {}
+    for channel, errors in errors_by_channel.items():
+        if spec.settle_epochs is None:
+            settled = errors[20:] if len(errors) > 40 else errors
+        else:
+            settled = errors[spec.settle_epochs:]
+        if settled:
+            result[channel] = (float(np.mean(settled)), float(np.std(settled)), len(settled))
+    return result
+
+
+def pull_in(errors, limit):
+    """Records until the error stays under limit, or None if it never does."""
+    outside = [number for number, error in enumerate(errors) if abs(error) >= limit]
+    if not outside:
+        return 0
+    return outside[-1] + 1 if outside[-1] + 1 < len(errors) else None
 
 
 def header_check(start_block, first_epoch):
@@ -370,7 +406,17 @@ def check_records(folder, start_block, records_path, last_count, bias_limit=None
                and expected[epoch].count >= first_count]
     for epoch in missing:
         cases.append((epoch, "record", "written", "missing"))
-    for channel, (bias, spread, samples) in sorted(code_bias(spec, scenario, records, channels).items()):
+    errors_by_channel = code_errors(spec, scenario, records, channels)
+    if spec.code_offset:
+        # the settled epochs must come after the pull-in
+        for channel, errors in sorted(errors_by_channel.items()):
+            settled_at = pull_in(errors, PULL_LIMIT)
+            print(f"check: channel {channel} code error {errors[0]:+.5f} chip at the first record, under "
+                  f"{PULL_LIMIT} chip from record {settled_at} on")
+            if settled_at is None or settled_at > spec.settle_epochs:
+                cases.append((-1, f"channel {channel} pull-in", f"within {spec.settle_epochs} records",
+                              "never" if settled_at is None else f"after {settled_at}"))
+    for channel, (bias, spread, samples) in sorted(code_bias(spec, errors_by_channel).items()):
         print(f"check: channel {channel} code bias {bias:+.5f} chip, spread {spread:.5f} chip, "
               f"over {samples} epochs")
         if bias_limit is not None and abs(bias) >= bias_limit:
