@@ -77,7 +77,7 @@ def plan(band, arguments):
 
 def replica_state(band, replica_step, arguments, pn):
     """START state of a replica offset: the truth of that delay, as bias_zero_doppler starts it."""
-    satellite = make_satellite(band, replica_step / arguments.steps, 0.0, arguments.cn0)
+    satellite = make_satellite(band, (replica_step + arguments.shift) / arguments.steps, 0.0, arguments.cn0)
     state = truth_state(satellite, BLOCK * START_BLOCK, aiding_ratio(band), nominal_code_rate(band))
     state.pn = pn
     return satellite, state
@@ -115,7 +115,7 @@ def write_case(band, arguments):
         first = BLOCK * segment["block"]
         following = first + BLOCK * blocks
         if step not in samples:
-            satellite = make_satellite(band, step / arguments.steps, 0.0, arguments.cn0)
+            satellite = make_satellite(band, (step + arguments.shift) / arguments.steps, 0.0, arguments.cn0)
             samples[step] = tracking_samples(satellite, BLOCK * START_BLOCK, count, arguments.window,
                                              arguments.seed)
         place = first - BLOCK * FIRST_BLOCK

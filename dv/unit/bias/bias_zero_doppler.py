@@ -108,13 +108,13 @@ def settle(band, doppler, hard, arguments):
 
     samples = {}
     for step in range(steps):
-        satellite = make_satellite(band, step / steps, doppler, arguments.cn0)
+        satellite = make_satellite(band, (step + arguments.shift) / steps, doppler, arguments.cn0)
         samples[step] = tracking_samples(satellite, first, count, arguments.window, arguments.seed)
 
     # one replica channel per absolute delay, shared by every true delay within reach
     curves = {step: {} for step in range(steps)}
     for replica_step in range(-reach, steps + reach):
-        satellite = make_satellite(band, replica_step / steps, doppler, arguments.cn0)
+        satellite = make_satellite(band, (replica_step + arguments.shift) / steps, doppler, arguments.cn0)
         target = Target(band=band, code=satellite.code, k_aid=k_aid, g_nom=g_nom)
         state = truth_state(satellite, first, k_aid, g_nom)
         channel = SweepChannel(target, Schedule(start_block=START_BLOCK, state=state), hard)
@@ -141,6 +141,8 @@ def sweep_options(parser):
     parser.add_argument("--cn0", type=float, default=70.0, help="dB-Hz")
     parser.add_argument("--window", type=float, default=1.0, help="front-end window, band samples")
     parser.add_argument("--seed", type=int, default=11)
+    parser.add_argument("--shift", type=float, default=0.0,
+                        help="added to every delay, in steps (0.25 puts the edges 1/64 sample off the weight grid)")
     return parser
 
 
