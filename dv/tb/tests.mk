@@ -214,8 +214,8 @@ top_bias_zero_l1l5_SEED := 44
 top_bias_zero_l1l5_TIMEOUT := 36000
 
 # Code pull-in from 0.1 chip at zero Doppler with a 40 Hz DLL and the bias over
-# the records after the first 30. A 60-ms run takes three to eight minutes, so
-# it runs through make test-bias.
+# the records after the first 30. A 60-ms run took seven to eight minutes on a
+# busy machine, so it runs through make test-bias.
 BIAS_TESTS += top_bias_pull_l1 top_bias_pull_l1l5
 top_bias_pull_l1_FILES := dv/tb/files_l1.f
 top_bias_pull_l1_TOP := tb_top

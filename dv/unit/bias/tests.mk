@@ -5,8 +5,8 @@ bias_zero_doppler_TOP := tb_bias
 bias_zero_doppler_SEED := 1
 
 # The same sweep at zero Doppler on the correlator lanes (lane testbench), whose
-# zero crossings must equal the model's. Each band takes 4 to 20 minutes, so
-# they run through make test-bias-lane, outside CI.
+# zero crossings must equal the model's. L1 took 4 to 6 minutes and L5 about
+# 20 on a busy machine, so they run through make test-bias-lane, outside CI.
 BIAS_LANE_TESTS := bias_lane_l1 bias_lane_l5
 bias_lane_l1_FILES := dv/unit/corr/files.f
 bias_lane_l1_TOP := tb_corr
