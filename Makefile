@@ -32,7 +32,7 @@ endef
 test_row = $(strip $(1))$(tab)$(strip $($(1)_FILES))$(tab)$(strip $($(1)_TOP))$(tab)$(strip \
   $($(1)_ARGS))$(tab)$(strip $($(1)_SEED))$(tab)$(strip $($(1)_TIMEOUT))$(tab)$(strip $($(1)_SIM))
 
-.PHONY: manifest test lint elab mutants ci sim-speed tool-versions check-tools
+.PHONY: manifest test lint elab mutants formal ci sim-speed tool-versions check-tools
 
 manifest:
 	$(shell mkdir -p $(dir $(MANIFEST)))$(file >$(MANIFEST),$(foreach t,$(TESTS),$(call test_row,$(t))$(newline)))
@@ -52,6 +52,14 @@ elab:
 mutants: manifest
 	@$(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) --manifest $(MANIFEST) \
 	  run --units-file $(MUTANT_UNITS) --out $(MUTANT_OUT) --jobs $(JOBS)
+
+# Proofs of dv/formal/proofs.list, in parallel
+FORMAL_JOBS    ?= 8
+FORMAL_TIMEOUT ?= 280
+
+formal:
+	@$(PYTHON) scripts/run_formal.py --list dv/formal/proofs.list --out build/formal \
+	  --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # Each step prints its own summary; a failed step stops the rest
 ci:

@@ -128,6 +128,34 @@ module cpg_fifo_async_chk #(
   assert property (@(posedge m_clk) m_clear && m_rd_gray_reg != 0 |-> s_reset_active)
   else $error("read pointer cleared while the write side runs");
 
+  // Reference queue across the crossing, twice the depth so its indices
+  // never line up with the FIFO's own pointers. Each side's index is cleared
+  // with that side's pointer.
+  localparam REF_DEPTH = 2 * DEPTH;
+
+  logic   [WIDTH-1:0] ref_data   [0:REF_DEPTH-1];
+  integer             ref_wr = 0;
+  integer             ref_rd = 0;
+
+  always @(posedge s_clk) begin
+    if (s_clear) begin
+      ref_wr <= 0;
+    end else if (s_valid && s_ready) begin
+      ref_data[ref_wr] <= s_data;
+      ref_wr <= (ref_wr + 1) % REF_DEPTH;
+    end
+  end
+
+  always @(posedge m_clk) begin
+    if (m_clear) ref_rd <= 0;
+    else if (m_valid && m_ready) ref_rd <= (ref_rd + 1) % REF_DEPTH;
+  end
+
+  // every word crosses once, in order, with the data it came in with
+  m_data_in_order :
+  assert property (@(posedge m_clk) m_valid |-> m_data == ref_data[ref_rd])
+  else $error("m_data is not the oldest word written and not yet read");
+
 endmodule
 
 bind cpg_fifo_async cpg_fifo_async_chk #(

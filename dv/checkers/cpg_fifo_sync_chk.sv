@@ -59,6 +59,39 @@ module cpg_fifo_sync_chk #(
   ))
   else $error("count does not follow pushes and pops");
 
+  // Reference queue, twice the depth so its indices never line up with the
+  // FIFO's own pointers
+  localparam REF_DEPTH = 2 * DEPTH;
+
+  logic   [WIDTH-1:0] ref_data  [0:REF_DEPTH-1];
+  integer             ref_wr;
+  integer             ref_rd;
+  integer             ref_level;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_wr    <= 0;
+      ref_rd    <= 0;
+      ref_level <= 0;
+    end else begin
+      if (push) begin
+        ref_data[ref_wr] <= s_data;
+        ref_wr <= (ref_wr + 1) % REF_DEPTH;
+      end
+      if (pop) ref_rd <= (ref_rd + 1) % REF_DEPTH;
+      ref_level <= ref_level + push - pop;
+    end
+  end
+
+  // every word leaves once, in order, with the data it came in with
+  level_matches_model :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == ref_level)
+  else $error("count %0d, but %0d words were written and not read", count, ref_level);
+
+  data_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_data == ref_data[ref_rd])
+  else $error("m_data is not the oldest word written and not yet read");
+
 endmodule
 
 bind cpg_fifo_sync cpg_fifo_sync_chk #(

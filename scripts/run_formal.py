@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""Run every proof listed in the formal proof list and report one line each.
+
+A proof passes only when SymbiYosys finishes it with PASS. A failed, unknown,
+timed-out or erroring proof fails, and so does a listed proof whose file or
+task is missing, or a task in a proof file that the list leaves out.
+"""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+
+def read_list(path):
+    """Rows of (file, task, kind) from the proof list."""
+    rows = []
+    with open(path) as listing:
+        for number, line in enumerate(listing, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) != 3 or fields[2] not in ("prove", "bmc"):
+                raise ValueError("%s:%d: expected '<file>.sby <task> prove|bmc'" % (path, number))
+            rows.append(tuple(fields))
+    return rows
+
+
+def sby_sections(path):
+    """Section name to lines, for the parts of an .sby file we read."""
+    sections = {}
+    name = None
+    with open(path) as source:
+        for line in source:
+            line = line.rstrip("\n")
+            match = re.match(r"^\[(\w+)\]\s*$", line.strip())
+            if match:
+                name = match.group(1)
+                sections.setdefault(name, [])
+            elif name and line.strip() and not line.strip().startswith("#"):
+                sections[name].append(line.strip())
+    return sections
+
+
+def task_lines(lines, task):
+    """Lines of a section that apply to one task, without their task prefix."""
+    kept = []
+    for line in lines:
+        prefix, _, rest = line.partition(":")
+        if rest and re.match(r"^[\w ]+$", prefix):
+            if task not in prefix.split():
+                continue
+            line = rest.strip()
+        kept.append(line)
+    return kept
+
+
+def option(lines, key):
+    for line in lines:
+        fields = line.split(None, 1)
+        if fields and fields[0] == key:
+            return fields[1] if len(fields) > 1 else ""
+    return None
+
+
+def task_names(sections):
+    return [line.split()[0] for line in sections.get("tasks", [])]
+
+
+def run_proof(row, folder, out_root, timeout):
+    """Run one task. Returns (passed, result text, seconds)."""
+    sby_file, task, kind = row
+    path = os.path.join(folder, sby_file)
+    if not os.path.isfile(path):
+        return False, "missing proof file", 0.0
+    sections = sby_sections(path)
+    if task not in task_names(sections):
+        return False, "missing task %s" % task, 0.0
+    options = task_lines(sections.get("options", []), task)
+    engines = task_lines(sections.get("engines", []), task)
+    mode = option(options, "mode")
+    if (kind == "prove") != (mode == "prove"):
+        return False, "list says %s, file says mode %s" % (kind, mode), 0.0
+    engine = engines[0] if engines else "no engine"
+    depth = option(options, "depth") or "20"
+
+    work = os.path.abspath(os.path.join(out_root, "%s_%s" % (sby_file[:-4], task)))
+    log_path = work + ".log"
+    start = time.time()
+    try:
+        with open(log_path, "w") as log:
+            subprocess.run(["sby", "-f", "-d", work, sby_file, task], cwd=folder, stdout=log,
+                           stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False, "timeout after %d s (%s)" % (timeout, os.path.relpath(log_path)), timeout
+    except OSError as error:
+        return False, "did not run: %s" % error, 0.0
+    seconds = time.time() - start
+
+    status = ""
+    status_path = os.path.join(work, "status")
+    if os.path.isfile(status_path):
+        with open(status_path) as handle:
+            status = handle.read().split()[0:1]
+            status = status[0] if status else ""
+    if status != "PASS":
+        return False, "%s (%s)" % (status or "no status", os.path.relpath(log_path)), seconds
+    if kind == "prove":
+        return True, "proved (induction, %s)" % engine, seconds
+    return True, "no failure to depth %s (bounded, %s)" % (depth, engine), seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--list", default="dv/formal/proofs.list")
+    parser.add_argument("--out", default="build/formal")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=280, help="seconds for one proof")
+    options = parser.parse_args()
+
+    folder = os.path.dirname(os.path.abspath(options.list))
+    try:
+        rows = read_list(options.list)
+    except (OSError, ValueError) as error:
+        print("FAIL     %s" % error)
+        print("0 passed, 1 failed")
+        return 1
+    os.makedirs(options.out, exist_ok=True)
+
+    # every task of every proof file must be listed
+    extra = []
+    for name in sorted(os.listdir(folder)):
+        if name.endswith(".sby"):
+            for task in task_names(sby_sections(os.path.join(folder, name))):
+                if not any(row[0] == name and row[1] == task for row in rows):
+                    extra.append("%s %s" % (name, task))
+
+    start = time.time()
+    with ThreadPoolExecutor(max_workers=max(options.jobs, 1)) as pool:
+        results = list(pool.map(
+            lambda row: run_proof(row, folder, options.out, options.timeout), rows))
+
+    passed = failed = 0
+    for row, (ok, text, seconds) in zip(rows, results):
+        name = "%s.%s" % (row[0][:-4], row[1])
+        print("%-6s %-28s %-48s %5.0f s" % ("PASS" if ok else "FAIL", name, text, seconds))
+        if ok:
+            passed += 1
+        else:
+            failed += 1
+    for item in extra:
+        print("FAIL   %-28s not in %s" % (item, options.list))
+        failed += 1
+    if not rows:
+        print("FAIL   no proofs listed")
+        failed += 1
+    print("formal wall time %.0f s" % (time.time() - start))
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
