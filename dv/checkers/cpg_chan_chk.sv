@@ -178,7 +178,9 @@ module cpg_chan_chk #(
   // handover requests and answers
   ff_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ff_req_valid && !ff_req_ready |=> ff_req_valid && $stable(ff_req_channel))
+      ff_req_valid && !ff_req_ready |=> ff_req_valid && $stable(
+      ff_req_channel
+  ))
   else $error("handover request dropped or changed before it was taken");
 
   ff_req_owned :
@@ -193,8 +195,7 @@ module cpg_chan_chk #(
 
   // The answer is read in place, so it must hold until it has been committed.
   ff_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ho_done && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ho_done && $past(
       ho_done
   ) |-> $stable(
       {ff_done_ok, ff_done_reason, ff_done_block, ff_done_state, ff_done_channel}
@@ -245,4 +246,78 @@ bind cpg_chan cpg_chan_chk #(
     .commit_ready    (commit_ready),
     .entry_write     (entry_write),
     .time_break      (break_reg)
+);
+
+// Mailbox contents: a write has the port, and a lookup answers with the entry
+// last written to its channel since reset and the last time break, or zero
+module cpg_chan_mbox_chk #(
+    parameter NUM_CH = 24
+) (
+    input                                 clk,
+    input                                 rst_n,
+    input                                 time_break,
+    input                                 wr_valid,
+    input [           $clog2(NUM_CH)-1:0] wr_index,
+    input [               `CPG_CMD_W-1:0] wr_data,
+    input [           `CPG_MAX_LANES-1:0] mbox_req_ready,
+    input [ `CPG_MAX_LANES*`CPG_CH_W-1:0] mbox_req_channel,
+    input [           `CPG_MAX_LANES-1:0] mbox_rsp_valid,
+    input [`CPG_MAX_LANES*`CPG_CMD_W-1:0] mbox_rsp_data
+);
+
+  localparam NL = `CPG_MAX_LANES;
+  localparam CW = `CPG_CH_W;
+  localparam DW = `CPG_CMD_W;
+
+  logic [DW-1:0] entry   [NUM_CH];
+  logic          written [NUM_CH];
+  logic [DW-1:0] expected[    NL];
+  logic [CW-1:0] channel;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) written[c] <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < NL; lane++) begin
+        if (mbox_req_ready[lane]) begin
+          channel = mbox_req_channel[lane*CW+:CW];
+          expected[lane] <= (channel < NUM_CH && written[channel] && !time_break) ?
+              entry[channel] : '0;
+        end
+      end
+      if (wr_valid) entry[wr_index] <= wr_data;
+      if (time_break) begin
+        for (int c = 0; c < NUM_CH; c++) written[c] <= 1'b0;
+      end else if (wr_valid) begin
+        written[wr_index] <= 1'b1;
+      end
+    end
+  end
+
+  write_has_port :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> mbox_req_ready == '0)
+  else $error("lookup granted in a write cycle");
+
+  for (genvar lane = 0; lane < NL; lane++) begin : g_lane
+    answer_is_last_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mbox_rsp_valid[lane] |-> mbox_rsp_data[lane*DW+:DW] == expected[lane])
+    else $error("lane %0d: mailbox entry is not the one last written to its channel", lane);
+  end
+
+endmodule
+
+bind cpg_chan_mbox cpg_chan_mbox_chk #(
+    .NUM_CH(NUM_CH)
+) u_cpg_chan_mbox_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .time_break      (time_break),
+    .wr_valid        (wr_valid),
+    .wr_index        (wr_index),
+    .wr_data         (wr_data),
+    .mbox_req_ready  (mbox_req_ready),
+    .mbox_req_channel(mbox_req_channel),
+    .mbox_rsp_valid  (mbox_rsp_valid),
+    .mbox_rsp_data   (mbox_rsp_data)
 );

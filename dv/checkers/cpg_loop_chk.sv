@@ -1,4 +1,5 @@
 // Assertions for cpg_loop
+`include "cpg_defs.vh"
 module cpg_loop_chk #(
     parameter L5_EN = 0
 ) (
@@ -201,4 +202,75 @@ bind cpg_loop cpg_loop_chk #(
     .code_div_done (u_integ.code_div_done),
     .corr_valid    (u_integ.corr_valid),
     .corr_mode     (u_integ.mode_reg)
+);
+
+// Correction table contents: a lookup answers with the entry last written to
+// its channel before the grant (the table reads before it writes), or zero
+module cpg_loop_ctab_chk #(
+    parameter NUM_CH = 24
+) (
+    input                                  clk,
+    input                                  rst_n,
+    input                                  write_valid,
+    input [                 `CPG_CH_W-1:0] write_channel,
+    input [               `CPG_CORR_W-1:0] write_data,
+    input [            `CPG_MAX_LANES-1:0] ctab_req_ready,
+    input [  `CPG_MAX_LANES*`CPG_CH_W-1:0] ctab_req_channel,
+    input [            `CPG_MAX_LANES-1:0] ctab_rsp_valid,
+    input [`CPG_MAX_LANES*`CPG_CORR_W-1:0] ctab_rsp_data
+);
+
+  localparam NL = `CPG_MAX_LANES;
+  localparam CW = `CPG_CH_W;
+  localparam DW = `CPG_CORR_W;
+
+  logic [DW-1:0] entry       [NUM_CH];
+  logic          written     [NUM_CH];
+  logic [DW-1:0] expected    [    NL];
+  logic [DW-1:0] expected_out[    NL];
+  logic [CW-1:0] channel;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) written[c] <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < NL; lane++) begin
+        if (ctab_req_ready[lane]) begin
+          channel = ctab_req_channel[lane*CW+:CW];
+          expected[lane] <= (channel < NUM_CH && written[channel]) ? entry[channel] : '0;
+        end
+        expected_out[lane] <= expected[lane];
+      end
+      if (write_valid && write_channel < NUM_CH) begin
+        entry[write_channel]   <= write_data;
+        written[write_channel] <= 1'b1;
+      end
+    end
+  end
+
+  write_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> write_channel < NUM_CH)
+  else $error("correction written to channel %0d, past the last one", write_channel);
+
+  for (genvar lane = 0; lane < NL; lane++) begin : g_lane
+    answer_is_last_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctab_rsp_valid[lane] |-> ctab_rsp_data[lane*DW+:DW] == expected_out[lane])
+    else $error("lane %0d: correction is not the one last written to its channel", lane);
+  end
+
+endmodule
+
+bind cpg_loop_ctab cpg_loop_ctab_chk #(
+    .NUM_CH(NUM_CH)
+) u_cpg_loop_ctab_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .write_valid     (write_valid),
+    .write_channel   (write_channel),
+    .write_data      (write_data),
+    .ctab_req_ready  (ctab_req_ready),
+    .ctab_req_channel(ctab_req_channel),
+    .ctab_rsp_valid  (ctab_rsp_valid),
+    .ctab_rsp_data   (ctab_rsp_data)
 );
