@@ -46,13 +46,13 @@ def sby_sections(path):
     return sections
 
 
-def task_lines(lines, task):
-    """Lines of a section that apply to one task, without their task prefix."""
+def task_lines(lines, tags):
+    """Lines of a section that apply to a task with these names and tags."""
     kept = []
     for line in lines:
         prefix, _, rest = line.partition(":")
         if rest and re.match(r"^[\w ]+$", prefix):
-            if task not in prefix.split():
+            if not tags.intersection(prefix.split()):
                 continue
             line = rest.strip()
         kept.append(line)
@@ -71,6 +71,13 @@ def task_names(sections):
     return [line.split()[0] for line in sections.get("tasks", [])]
 
 
+def task_tags(sections, task):
+    for line in sections.get("tasks", []):
+        if line.split()[0] == task:
+            return set(line.replace(":", " ").split())
+    return {task}
+
+
 def run_proof(row, folder, out_root, timeout):
     """Run one task. Returns (passed, result text, seconds)."""
     sby_file, task, kind = row
@@ -80,8 +87,9 @@ def run_proof(row, folder, out_root, timeout):
     sections = sby_sections(path)
     if task not in task_names(sections):
         return False, "missing task %s" % task, 0.0
-    options = task_lines(sections.get("options", []), task)
-    engines = task_lines(sections.get("engines", []), task)
+    tags = task_tags(sections, task)
+    options = task_lines(sections.get("options", []), tags)
+    engines = task_lines(sections.get("engines", []), tags)
     mode = option(options, "mode")
     if (kind == "prove") != (mode == "prove"):
         return False, "list says %s, file says mode %s" % (kind, mode), 0.0

@@ -1,5 +1,6 @@
 // Invariants of cpg_bus and its client ports, and the binds of its AXI checkers
 `include "cpg_defs.vh"
+`include "cpg_bus_defs.vh"
 
 module cpg_bus_chk (
     input clk,
@@ -340,4 +341,221 @@ bind cpg_bus cpg_axi_chk #(
     .rlast  (m_axi_rlast),
     .rvalid (m_axi_rvalid),
     .rready (m_axi_rready)
+);
+
+// Register slave: write first, and SLVERR for what it must refuse
+module cpg_bus_axil_chk (
+    input                            clk,
+    input                            rst_n,
+    input [    `CPG_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input                            s_axil_awvalid,
+    input                            s_axil_awready,
+    input [                     3:0] s_axil_wstrb,
+    input                            s_axil_wvalid,
+    input [                     1:0] s_axil_bresp,
+    input                            s_axil_bvalid,
+    input                            s_axil_bready,
+    input [    `CPG_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input                            s_axil_arvalid,
+    input                            s_axil_arready,
+    input [                    31:0] s_axil_rdata,
+    input [                     1:0] s_axil_rresp,
+    input                            s_axil_rvalid,
+    input                            s_axil_rready,
+    input [`CPG_NUM_REG_CLIENTS-1:0] reg_req_valid,
+    input                            glb_valid,
+    input                            tbl_op_valid
+);
+
+  localparam AW = `CPG_AXIL_ADDR_W;
+
+  // unmapped regions of the register map
+  function automatic logic unmapped(input logic [AW-1:0] addr);
+    unmapped = addr[15] || (addr[15:9] == 7'b0000_101);
+  endfunction
+
+  logic past_valid;
+  logic refused;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+      refused    <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+      if (s_axil_awvalid && s_axil_awready) begin
+        refused <= unmapped(s_axil_awaddr) || s_axil_wstrb != 4'hf;
+      end else if (s_axil_arvalid && s_axil_arready) begin
+        refused <= unmapped(s_axil_araddr);
+      end else if ((s_axil_bvalid && s_axil_bready) || (s_axil_rvalid && s_axil_rready)) begin
+        refused <= 1'b0;
+      end
+    end
+  end
+
+  write_first :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && s_axil_arready |-> !$past(
+      s_axil_awvalid && s_axil_wvalid
+  ))
+  else $error("read accepted although a write was offered when it was chosen");
+
+  refused_not_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refused |-> reg_req_valid == '0 && !glb_valid && !tbl_op_valid)
+  else $error("unmapped or partial-strobe access forwarded");
+
+  refused_write_slverr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refused && s_axil_bvalid |-> s_axil_bresp == `CPG_AXI_RESP_SLVERR)
+  else $error("unmapped or partial-strobe write not answered with SLVERR");
+
+  refused_read_slverr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refused && s_axil_rvalid |-> s_axil_rresp == `CPG_AXI_RESP_SLVERR && s_axil_rdata == 0)
+  else $error("unmapped read not answered with SLVERR and zero data");
+
+endmodule
+
+// DMA writer: a record commits once, after the responses to all its beats,
+// carrying the error of any of them. Beats are matched to clients through the
+// client data handshakes, since the data path keeps their order.
+module cpg_bus_wr_chk (
+    input                                           clk,
+    input                                           rst_n,
+    input [                `CPG_NUM_WR_CLIENTS-1:0] wr_req_ready,
+    input [                `CPG_NUM_WR_CLIENTS-1:0] wr_req_accept,
+    input [    `CPG_NUM_WR_CLIENTS*`CPG_RING_W-1:0] wr_req_ring,
+    input [`CPG_NUM_WR_CLIENTS*`CPG_WR_BEATS_W-1:0] wr_req_beats,
+    input [                `CPG_NUM_WR_CLIENTS-1:0] wr_data_valid,
+    input [                `CPG_NUM_WR_CLIENTS-1:0] wr_data_ready,
+    input                                           op_valid,
+    input                                           op_ready,
+    input                                           op_commit,
+    input [                        `CPG_RING_W-1:0] op_ring,
+    input [                                    1:0] op_resp,
+    input                                           w_valid,
+    input                                           w_ready,
+    input                                           w_last,
+    input                                           b_valid,
+    input [                                    1:0] b_resp
+);
+
+  localparam NC = `CPG_NUM_WR_CLIENTS;
+  localparam RW = `CPG_RING_W;
+  localparam BW = `CPG_WR_BEATS_W;
+
+  int            beat_client    [ $];
+  int            burst_client   [ $];
+  int            burst_beats    [ $];
+  int            beats_in_burst;
+  logic          rec_open       [NC];
+  logic          rec_error      [NC];
+  int            rec_beats      [NC];
+  int            rec_acked      [NC];
+  logic [RW-1:0] rec_ring       [NC];
+  int            commit_client;
+  int            head;
+
+  always_comb begin
+    commit_client = 0;
+    for (int c = NC - 1; c >= 0; c--) begin
+      if (rec_open[c] && rec_ring[c] == op_ring) commit_client = c;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_client.delete();
+      burst_client.delete();
+      burst_beats.delete();
+      beats_in_burst = 0;
+      for (int c = 0; c < NC; c++) rec_open[c] <= 1'b0;
+    end else begin
+      for (int c = 0; c < NC; c++) begin
+        if (wr_data_valid[c] && wr_data_ready[c]) beat_client.push_back(c);
+        if (wr_req_ready[c] && wr_req_accept[c]) begin
+          rec_open[c]  <= 1'b1;
+          rec_error[c] <= 1'b0;
+          rec_beats[c] <= int'(wr_req_beats[c*BW+:BW]);
+          rec_acked[c] <= 0;
+          rec_ring[c]  <= wr_req_ring[c*RW+:RW];
+        end
+      end
+      if (w_valid && w_ready && beat_client.size() > 0) begin
+        head = beat_client.pop_front();
+        beats_in_burst = beats_in_burst + 1;
+        if (w_last) begin
+          burst_client.push_back(head);
+          burst_beats.push_back(beats_in_burst);
+          beats_in_burst = 0;
+        end
+      end
+      if (b_valid && burst_client.size() > 0) begin
+        head = burst_client.pop_front();
+        rec_acked[head] <= rec_acked[head] + burst_beats.pop_front();
+        if (b_resp[1]) rec_error[head] <= 1'b1;
+      end
+      if (op_valid && op_ready && op_commit) rec_open[commit_client] <= 1'b0;
+    end
+  end
+
+  commit_after_every_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op_ready && op_commit |->
+      rec_open[commit_client] && rec_acked[commit_client] == rec_beats[commit_client])
+  else $error("record committed before the responses to all its beats");
+
+  commit_carries_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid && op_ready && op_commit |-> op_resp[1] == rec_error[commit_client])
+  else $error("record committed without the error of one of its bursts");
+
+  response_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> burst_client.size() > 0)
+  else $error("write response with no burst whose data is complete");
+
+endmodule
+
+bind cpg_bus_axil cpg_bus_axil_chk u_cpg_bus_axil_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .reg_req_valid (reg_req_valid),
+    .glb_valid     (glb_valid),
+    .tbl_op_valid  (tbl_op_valid)
+);
+
+bind cpg_bus_wr cpg_bus_wr_chk u_cpg_bus_wr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .wr_req_ready (wr_req_ready),
+    .wr_req_accept(wr_req_accept),
+    .wr_req_ring  (wr_req_ring),
+    .wr_req_beats (wr_req_beats),
+    .wr_data_valid(wr_data_valid),
+    .wr_data_ready(wr_data_ready),
+    .op_valid     (op_valid),
+    .op_ready     (op_ready),
+    .op_commit    (op_commit),
+    .op_ring      (op_ring),
+    .op_resp      (op_resp),
+    .w_valid      (w_valid),
+    .w_ready      (w_ready),
+    .w_last       (w_last),
+    .b_valid      (b_valid),
+    .b_resp       (b_resp)
 );

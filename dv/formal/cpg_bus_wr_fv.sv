@@ -1,0 +1,262 @@
+// Formal harness of the DMA writer cpg_bus_wr. The two clients ask for rings
+// with different top bits and tag bit 0 of their data with their number, so
+// bursts, data beats and responses can be matched to a record at the ports.
+`include "cpg_defs.vh"
+`include "cpg_bus_defs.vh"
+
+module cpg_bus_wr_fv #(
+    parameter MAX_BEATS    = 40,
+    parameter CHECK_BURSTS = 1,
+    parameter CHECK_DATA   = 1,
+    parameter CHECK_COMMIT = 1
+) (
+    input                                           clk,
+    input                                           rst_n,
+    input [                `CPG_NUM_WR_CLIENTS-1:0] wr_req_valid,
+    input [    `CPG_NUM_WR_CLIENTS*`CPG_RING_W-1:0] wr_req_ring,
+    input [`CPG_NUM_WR_CLIENTS*`CPG_WR_BEATS_W-1:0] wr_req_beats,
+    input [                `CPG_NUM_WR_CLIENTS-1:0] wr_data_valid,
+    input [`CPG_NUM_WR_CLIENTS*`CPG_AXI_DATA_W-1:0] wr_data,
+    input                                           op_ready,
+    input                                           res_valid,
+    input [                        `CPG_TRES_W-1:0] res_status,
+    input [                   `CPG_BEAT_ADDR_W-1:0] res_addr,
+    input                                           commit_done,
+    input                                           aw_ready,
+    input                                           w_ready,
+    input                                           b_valid,
+    input [                                    1:0] b_resp
+);
+
+  localparam NC = `CPG_NUM_WR_CLIENTS;
+  localparam RW = `CPG_RING_W;
+  localparam BW = `CPG_WR_BEATS_W;
+  localparam DW = `CPG_AXI_DATA_W;
+  localparam QD = 8;
+
+  wire [              NC-1:0] wr_req_ready;
+  wire [              NC-1:0] wr_req_accept;
+  wire [              NC-1:0] wr_data_ready;
+  wire [              NC-1:0] wr_done_valid;
+  wire [              NC-1:0] wr_done_error;
+  wire                        op_valid;
+  wire                        op_commit;
+  wire [              RW-1:0] op_ring;
+  wire [              BW-1:0] op_beats;
+  wire [                 1:0] op_resp;
+  wire                        aw_valid;
+  wire [`CPG_BEAT_ADDR_W-1:0] aw_beat_addr;
+  wire [                 3:0] aw_len;
+  wire                        w_valid;
+  wire [              DW-1:0] w_data;
+  wire                        w_last;
+
+  cpg_bus_wr u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_req_valid (wr_req_valid),
+      .wr_req_ready (wr_req_ready),
+      .wr_req_accept(wr_req_accept),
+      .wr_req_ring  (wr_req_ring),
+      .wr_req_beats (wr_req_beats),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data      (wr_data),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_error(wr_done_error),
+      .op_valid     (op_valid),
+      .op_ready     (op_ready),
+      .op_commit    (op_commit),
+      .op_ring      (op_ring),
+      .op_beats     (op_beats),
+      .op_resp      (op_resp),
+      .res_valid    (res_valid),
+      .res_status   (res_status),
+      .res_addr     (res_addr),
+      .commit_done  (commit_done),
+      .aw_valid     (aw_valid),
+      .aw_ready     (aw_ready),
+      .aw_beat_addr (aw_beat_addr),
+      .aw_len       (aw_len),
+      .w_valid      (w_valid),
+      .w_ready      (w_ready),
+      .w_data       (w_data),
+      .w_last       (w_last),
+      .b_valid      (b_valid),
+      .b_resp       (b_resp)
+  );
+
+  // reset in the first cycle only
+  reg started_reg = 1'b0;
+
+  always @(posedge clk) started_reg <= 1'b1;
+
+  always @(*) assume (rst_n == started_reg);
+
+  // clients hold a request until it is answered and tag their data
+  reg [NC-1:0] req_wait_reg;
+  reg [NC*RW-1:0] req_ring_reg;
+  reg [NC*BW-1:0] req_beats_reg;
+  integer c;
+
+  always @(posedge clk) begin
+    if (!rst_n) req_wait_reg <= {NC{1'b0}};
+    else req_wait_reg <= wr_req_valid & ~wr_req_ready;
+    req_ring_reg  <= wr_req_ring;
+    req_beats_reg <= wr_req_beats;
+  end
+
+  always @(*) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      assume (wr_req_ring[c*RW+RW-1] == c[0]);
+      assume (wr_req_beats[c*BW+:BW] != 0 && wr_req_beats[c*BW+:BW] <= MAX_BEATS);
+      assume (wr_data[c*DW] == c[0]);
+      if (req_wait_reg[c]) begin
+        assume (wr_req_valid[c]);
+        assume (wr_req_ring[c*RW+:RW] == req_ring_reg[c*RW+:RW]);
+        assume (wr_req_beats[c*BW+:BW] == req_beats_reg[c*BW+:BW]);
+      end
+    end
+  end
+
+  // the table answers each taken operation once
+  reg op_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) op_open_reg <= 1'b0;
+    else if (op_valid && op_ready) op_open_reg <= 1'b1;
+    else if (res_valid) op_open_reg <= 1'b0;
+  end
+
+  always @(*) begin
+    if (!op_open_reg || (op_valid && op_ready)) assume (!res_valid);
+  end
+
+  // bursts presented on AW, in order, with their lengths
+  reg        aw_hold_reg;
+  reg  [3:0] len_q_reg                         [0:QD-1];
+  reg  [2:0] len_wr_reg;
+  reg  [2:0] len_rd_reg;
+  reg  [3:0] len_level_reg;
+  reg  [3:0] beat_reg;
+  reg        burst_client_reg;
+
+  wire       aw_new = aw_valid && !aw_hold_reg;
+  wire       aw_take = aw_valid && aw_ready;
+  wire       w_take = w_valid && w_ready;
+  wire [3:0] head_len = len_q_reg[len_rd_reg];
+  wire       w_end = w_take && w_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_hold_reg   <= 1'b0;
+      len_wr_reg    <= 3'd0;
+      len_rd_reg    <= 3'd0;
+      len_level_reg <= 4'd0;
+      beat_reg      <= 4'd0;
+    end else begin
+      aw_hold_reg <= aw_valid && !aw_ready;
+      if (aw_new) begin
+        len_q_reg[len_wr_reg] <= aw_len;
+        len_wr_reg <= len_wr_reg + 3'd1;
+      end
+      if (w_end) len_rd_reg <= len_rd_reg + 3'd1;
+      len_level_reg <= len_level_reg + aw_new - w_end;
+      if (w_take) beat_reg <= w_last ? 4'd0 : beat_reg + 4'd1;
+    end
+    if (w_take && beat_reg == 4'd0) burst_client_reg <= w_data[0];
+  end
+
+  wire       w_client = (beat_reg == 4'd0) ? w_data[0] : burst_client_reg;
+
+  // bursts whose data is complete, waiting for their response
+  reg  [4:0] done_q_reg                                                   [0:QD-1];
+  reg  [2:0] done_wr_reg;
+  reg  [2:0] done_rd_reg;
+  reg  [3:0] done_level_reg;
+  reg  [3:0] aw_open_reg;
+
+  wire       b_take = b_valid;
+  wire [4:0] b_head = done_q_reg[done_rd_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_wr_reg    <= 3'd0;
+      done_rd_reg    <= 3'd0;
+      done_level_reg <= 4'd0;
+      aw_open_reg    <= 4'd0;
+    end else begin
+      if (w_end) begin
+        done_q_reg[done_wr_reg] <= {w_client, head_len};
+        done_wr_reg <= done_wr_reg + 3'd1;
+      end
+      if (b_take) done_rd_reg <= done_rd_reg + 3'd1;
+      done_level_reg <= done_level_reg + w_end - b_take;
+      aw_open_reg <= aw_open_reg + aw_take - b_take;
+    end
+  end
+
+  // a response only for a burst that was taken and whose data is complete
+  always @(*) begin
+    if (done_level_reg == 0 || aw_open_reg == 0) assume (!b_valid);
+  end
+
+  // records as the clients see them
+  reg  [NC-1:0] rec_open_reg;
+  reg  [NC-1:0] rec_error_reg;
+  reg  [BW-1:0] rec_beats_reg                                   [0:NC-1];
+  reg  [BW-1:0] acked_reg                                       [0:NC-1];
+
+  wire          commit_take = op_valid && op_ready && op_commit;
+  wire          commit_client = op_ring[RW-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_open_reg <= {NC{1'b0}};
+    end else begin
+      for (c = 0; c < NC; c = c + 1) begin
+        if (wr_req_ready[c] && wr_req_accept[c]) begin
+          rec_open_reg[c]  <= 1'b1;
+          rec_error_reg[c] <= 1'b0;
+          rec_beats_reg[c] <= req_beats_reg[c*BW+:BW];
+          acked_reg[c]     <= {BW{1'b0}};
+        end
+      end
+      if (b_take) begin
+        acked_reg[b_head[4]] <= acked_reg[b_head[4]] + b_head[3:0] + 1'b1;
+        if (b_resp[1]) rec_error_reg[b_head[4]] <= 1'b1;
+      end
+      if (commit_take) rec_open_reg[commit_client] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && CHECK_BURSTS) begin
+      // at most four bursts open, at most 16 beats, none across 4 KB
+      assert (aw_open_reg <= `CPG_AXI_MAX_OUTSTANDING);
+      if (aw_new) assert ({1'b0, aw_beat_addr[7:0]} + {5'd0, aw_len} <= 9'd255);
+    end
+
+    if (rst_n && CHECK_DATA) begin
+      // each data burst has the length of its address burst and one client
+      assert (len_level_reg <= `CPG_AXI_MAX_OUTSTANDING);
+      if (w_take) assert (len_level_reg != 0);
+      if (w_take) assert (w_last == (beat_reg == head_len));
+      if (w_take && beat_reg != 0) assert (w_data[0] == burst_client_reg);
+    end
+
+    if (rst_n && CHECK_COMMIT) begin
+      // a record is committed once, after the response to its last beat,
+      // with the error of any burst so the table stops the ring
+      if (commit_take) begin
+        assert (rec_open_reg[commit_client]);
+        assert (acked_reg[commit_client] == rec_beats_reg[commit_client]);
+        assert (op_resp[1] == rec_error_reg[commit_client]);
+      end
+      for (c = 0; c < NC; c = c + 1) begin
+        if (rec_open_reg[c]) assert (acked_reg[c] <= rec_beats_reg[c]);
+      end
+    end
+  end
+
+endmodule
