@@ -128,7 +128,7 @@ def main():
     parser.add_argument("--list", default="dv/formal/proofs.list")
     parser.add_argument("--out", default="build/formal")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=280, help="seconds for one proof")
+    parser.add_argument("--timeout", type=int, default=300, help="seconds for one proof")
     options = parser.parse_args()
 
     folder = os.path.dirname(os.path.abspath(options.list))

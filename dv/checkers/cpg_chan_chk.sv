@@ -281,15 +281,15 @@ module cpg_chan_mbox_chk #(
       for (int lane = 0; lane < NL; lane++) begin
         if (mbox_req_ready[lane]) begin
           channel = mbox_req_channel[lane*CW+:CW];
-          expected[lane] <= (channel < NUM_CH && written[channel] && !time_break) ?
-              entry[channel] : '0;
+          expected[lane] <= (channel < NUM_CH && written[int'(channel)] && !time_break) ?
+              entry[int'(channel)] : '0;
         end
       end
-      if (wr_valid) entry[wr_index] <= wr_data;
+      if (wr_valid) entry[int'(wr_index)] <= wr_data;
       if (time_break) begin
         for (int c = 0; c < NUM_CH; c++) written[c] <= 1'b0;
       end else if (wr_valid) begin
-        written[wr_index] <= 1'b1;
+        written[int'(wr_index)] <= 1'b1;
       end
     end
   end

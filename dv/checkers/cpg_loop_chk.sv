@@ -237,13 +237,13 @@ module cpg_loop_ctab_chk #(
       for (int lane = 0; lane < NL; lane++) begin
         if (ctab_req_ready[lane]) begin
           channel = ctab_req_channel[lane*CW+:CW];
-          expected[lane] <= (channel < NUM_CH && written[channel]) ? entry[channel] : '0;
+          expected[lane] <= (channel < NUM_CH && written[int'(channel)]) ? entry[int'(channel)] : '0;
         end
         expected_out[lane] <= expected[lane];
       end
       if (write_valid && write_channel < NUM_CH) begin
-        entry[write_channel]   <= write_data;
-        written[write_channel] <= 1'b1;
+        entry[int'(write_channel)]   <= write_data;
+        written[int'(write_channel)] <= 1'b1;
       end
     end
   end

@@ -16,7 +16,7 @@ module cpg_fifo_async_fv #(
 );
 
   localparam DEPTH = 1 << DEPTH_LOG2;
-  localparam CW = DEPTH_LOG2 + 2;
+  localparam CW = DEPTH_LOG2 + 1;
 
   wire             s_ready;
   wire             m_valid;
