@@ -3,7 +3,9 @@
 
 A proof passes only when SymbiYosys finishes it with PASS. A failed, unknown,
 timed-out or erroring proof fails, and so does a listed proof whose file or
-task is missing, or a task in a proof file that the list leaves out.
+task is missing, or a task in a proof file that the list leaves out. A proof
+listed with 'xfail <reason>' is a known design fault: its counterexample is
+reported as XFAIL, and anything but a counterexample still fails.
 """
 
 import argparse
@@ -16,18 +18,23 @@ from concurrent.futures import ThreadPoolExecutor
 
 
 def read_list(path):
-    """Rows of (file, task, kind) from the proof list."""
+    """Rows of (file, task, kind) and the known-fault reasons from the proof list."""
     rows = []
+    xfail = {}
     with open(path) as listing:
         for number, line in enumerate(listing, 1):
             line = line.split("#", 1)[0].strip()
             if not line:
                 continue
-            fields = line.split()
-            if len(fields) != 3 or fields[2] not in ("prove", "bmc"):
-                raise ValueError("%s:%d: expected '<file>.sby <task> prove|bmc'" % (path, number))
-            rows.append(tuple(fields))
-    return rows
+            fields = line.split(None, 4)
+            if len(fields) < 3 or fields[2] not in ("prove", "bmc") or (
+                    len(fields) > 3 and (fields[3] != "xfail" or len(fields) < 5)):
+                raise ValueError("%s:%d: expected '<file>.sby <task> prove|bmc [xfail <reason>]'"
+                                 % (path, number))
+            rows.append(tuple(fields[:3]))
+            if len(fields) == 5:
+                xfail[tuple(fields[:2])] = fields[4]
+    return rows, xfail
 
 
 def sby_sections(path):
@@ -79,20 +86,20 @@ def task_tags(sections, task):
 
 
 def run_proof(row, folder, out_root, timeout):
-    """Run one task. Returns (passed, result text, seconds)."""
+    """Run one task. Returns (passed, result text, seconds, status)."""
     sby_file, task, kind = row
     path = os.path.join(folder, sby_file)
     if not os.path.isfile(path):
-        return False, "missing proof file", 0.0
+        return False, "missing proof file", 0.0, ""
     sections = sby_sections(path)
     if task not in task_names(sections):
-        return False, "missing task %s" % task, 0.0
+        return False, "missing task %s" % task, 0.0, ""
     tags = task_tags(sections, task)
     options = task_lines(sections.get("options", []), tags)
     engines = task_lines(sections.get("engines", []), tags)
     mode = option(options, "mode")
     if (kind == "prove") != (mode == "prove"):
-        return False, "list says %s, file says mode %s" % (kind, mode), 0.0
+        return False, "list says %s, file says mode %s" % (kind, mode), 0.0, ""
     engine = engines[0] if engines else "no engine"
     depth = option(options, "depth") or "20"
 
@@ -104,9 +111,9 @@ def run_proof(row, folder, out_root, timeout):
             subprocess.run(["sby", "-f", "-d", work, sby_file, task], cwd=folder, stdout=log,
                            stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return False, "timeout after %d s (%s)" % (timeout, os.path.relpath(log_path)), timeout
+        return False, "timeout after %d s (%s)" % (timeout, os.path.relpath(log_path)), timeout, ""
     except OSError as error:
-        return False, "did not run: %s" % error, 0.0
+        return False, "did not run: %s" % error, 0.0, ""
     seconds = time.time() - start
 
     status = ""
@@ -116,10 +123,10 @@ def run_proof(row, folder, out_root, timeout):
             status = handle.read().split()[0:1]
             status = status[0] if status else ""
     if status != "PASS":
-        return False, "%s (%s)" % (status or "no status", os.path.relpath(log_path)), seconds
+        return False, "%s (%s)" % (status or "no status", os.path.relpath(log_path)), seconds, status
     if kind == "prove":
-        return True, "proved (induction, %s)" % engine, seconds
-    return True, "no failure to depth %s (bounded, %s)" % (depth, engine), seconds
+        return True, "proved (induction, %s)" % engine, seconds, status
+    return True, "no failure to depth %s (bounded, %s)" % (depth, engine), seconds, status
 
 
 def main():
@@ -133,7 +140,7 @@ def main():
 
     folder = os.path.dirname(os.path.abspath(options.list))
     try:
-        rows = read_list(options.list)
+        rows, xfail = read_list(options.list)
     except (OSError, ValueError) as error:
         print("FAIL     %s" % error)
         print("0 passed, 1 failed")
@@ -153,14 +160,23 @@ def main():
         results = list(pool.map(
             lambda row: run_proof(row, folder, options.out, options.timeout), rows))
 
-    passed = failed = 0
-    for row, (ok, text, seconds) in zip(rows, results):
+    passed = failed = expected = 0
+    for row, (ok, text, seconds, status) in zip(rows, results):
         name = "%s.%s" % (row[0][:-4], row[1])
-        print("%-6s %-28s %-48s %5.0f s" % ("PASS" if ok else "FAIL", name, text, seconds))
+        reason = xfail.get(row[:2])
         if ok:
+            word = "XPASS" if reason else "PASS"
             passed += 1
+            if reason:
+                text += ", listed as failing: %s" % reason
+        elif reason and status == "FAIL":
+            word = "XFAIL"
+            expected += 1
+            text = "counterexample (%s)" % reason
         else:
+            word = "FAIL"
             failed += 1
+        print("%-6s %-28s %-48s %5.0f s" % (word, name, text, seconds))
     for item in extra:
         print("FAIL   %-28s not in %s" % (item, options.list))
         failed += 1
@@ -168,7 +184,10 @@ def main():
         print("FAIL   no proofs listed")
         failed += 1
     print("formal wall time %.0f s" % (time.time() - start))
-    print("%d passed, %d failed" % (passed, failed))
+    closing = "%d passed, %d failed" % (passed, failed)
+    if expected:
+        closing += ", %d xfail" % expected
+    print(closing)
     return 0 if failed == 0 else 1
 
 

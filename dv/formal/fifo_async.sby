@@ -1,5 +1,6 @@
 [tasks]
 order
+reset
 
 [options]
 mode prove
@@ -9,10 +10,13 @@ multiclock on
 abc pdr
 
 [script]
-read_slang --top cpg_fifo_async_fv -G WIDTH=1 cpg_sync.v cpg_fifo_async.v cpg_fifo_async_fv.sv
-prep -top cpg_fifo_async_fv
+order: read_slang --top cpg_fifo_async_fv -G WIDTH=1 cpg_sync.v cpg_fifo_async.v cpg_fifo_async_fv.sv
+order: prep -top cpg_fifo_async_fv
+reset: read_slang --top cpg_fifo_async_reset_fv cpg_sync.v cpg_fifo_async.v cpg_fifo_async_reset_fv.sv
+reset: prep -top cpg_fifo_async_reset_fv
 
 [files]
 ../../rtl/cpg_sync.v
 ../../rtl/cpg_fifo_async.v
 cpg_fifo_async_fv.sv
+cpg_fifo_async_reset_fv.sv
