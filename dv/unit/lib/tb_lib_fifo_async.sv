@@ -245,6 +245,22 @@ module tb_lib_fifo_async;
     end
   endtask
 
+  // Bursts of short write-side resets a few cycles apart, so a new reset
+  // request can meet the acknowledge of the one before
+  task automatic run_reset_burst;
+    integer i;
+    integer k;
+    for (i = 0; i < reset_count; i = i + 1) begin
+      repeat ($urandom_range(20, 200)) @(posedge m_clk);
+      new_rates();
+      for (k = 0; k < 6; k = k + 1) begin
+        s_reset(1);
+        repeat ($urandom_range(0, 8)) @(posedge s_clk);
+      end
+      wait_released();
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
     if (!$value$plusargs("s_period_ps=%d", s_period_ps)) s_period_ps = 2778;
@@ -285,6 +301,7 @@ module tb_lib_fifo_async;
       "traffic": ;
       "reset_mid_traffic": run_reset_alone();
       "reset_overlap": run_reset_overlap();
+      "reset_burst": run_reset_burst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

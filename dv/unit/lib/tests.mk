@@ -30,6 +30,12 @@ lib_fifo_async_reset_overlap_TOP := tb_lib_fifo_async
 lib_fifo_async_reset_overlap_ARGS := +test=reset_overlap +swap_ratio +s_period_ps=24438 +m_period_ps=2778
 lib_fifo_async_reset_overlap_SEED := 5
 
+TESTS += lib_fifo_async_reset_burst
+lib_fifo_async_reset_burst_FILES := dv/unit/lib/files.f
+lib_fifo_async_reset_burst_TOP := tb_lib_fifo_async
+lib_fifo_async_reset_burst_ARGS := +test=reset_burst +resets=40 +s_period_ps=5000 +m_period_ps=6180
+lib_fifo_async_reset_burst_SEED := 11
+
 TESTS += lib_fifo_async_reset_verilator
 lib_fifo_async_reset_verilator_FILES := dv/unit/lib/files.f
 lib_fifo_async_reset_verilator_TOP := tb_lib_fifo_async
