@@ -51,7 +51,7 @@ export CHECK_VERILATOR_CMD CHECK_VERILATOR_FAIL CHECK_SLANG_CMD CHECK_SLANG_FAIL
 export CHECK_ELAB_CMD CHECK_ELAB_FAIL
 
 # Tools the flow needs on PATH
-FLOW_TOOLS = poppy gatesyn verilator slang eqy
+FLOW_TOOLS = poppy gatesyn verilator verilator_coverage slang sby yosys eqy
 
 VERSION_CMDS = poppy --version; gatesyn --version | head -1; laypnr -version | head -1; \
                eqcheck --version | head -1; verilator --version; slang --version
