@@ -62,6 +62,19 @@ def main(argv=None):
     handover.add_argument("--first-epoch", type=int, default=0)
     handover.add_argument("--first-count", type=int, default=0)
 
+    time_check = commands.add_parser("time-check", help="compare PPS and event tags of a run log with the model")
+    time_check.add_argument("--log", required=True, help="the testbench's time log")
+
+    stats_band = commands.add_parser("stats-band", help="write band files for the statistics tests")
+    stats_band.add_argument("--build", choices=("l1", "l1l5"), required=True)
+    stats_band.add_argument("--out", required=True)
+    stats_band.add_argument("--counts", type=int, required=True)
+    stats_band.add_argument("--seed", type=int, default=1)
+
+    stats_check = commands.add_parser("stats-check", help="compare statistics banks with the model")
+    stats_check.add_argument("--dir", required=True, help="folder holding the band files")
+    stats_check.add_argument("--banks", required=True, help="the testbench's bank log")
+
     arguments = parser.parse_args(argv)
     if arguments.command == "lane-cases":
         from .lanecase import write_cases
@@ -94,6 +107,15 @@ def main(argv=None):
         return check_handover(arguments.dir, arguments.record, arguments.peak, arguments.block,
                               arguments.records, arguments.last_count, arguments.first_epoch,
                               arguments.first_count)
+    if arguments.command == "time-check":
+        from .timebase import check_log
+        return check_log(arguments.log)
+    if arguments.command == "stats-band":
+        from .stats import write_band_files
+        return write_band_files(arguments.build, arguments.out, arguments.counts, arguments.seed)
+    if arguments.command == "stats-check":
+        from .stats import check_banks
+        return check_banks(arguments.dir, arguments.banks)
     return 2
 
 

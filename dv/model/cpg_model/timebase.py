@@ -1,0 +1,218 @@
+"""Receiver time, PPS seconds and event tags, checked against a top-level run log."""
+
+NOMINAL = 40920000
+ONE = 1 << 32
+SECOND = NOMINAL * ONE
+# The PPS residual may differ from the model by 2^-16 sample at most
+RESIDUAL_TOLERANCE = 1 << 16
+
+
+def signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+def change_value(seconds, samples, frac):
+    """CHANGE_SEC (two's complement), CHANGE_SAMPLES and CHANGE_FRAC as one value in 2^-32 sample."""
+    return signed32(seconds) * SECOND + samples * ONE + frac
+
+
+class Era:
+    """One count timeline, from power-on or an fe reset to the next fe reset."""
+
+    def __init__(self, number):
+        self.number = number
+        self.changes = {}
+        self.core_resets = []
+        self.pps_enable = [(0, False)]
+        self.width = [(0, 4092000)]
+        self.events = []
+        self.tags = []
+        self.pins = []
+        self.reports = []
+        self.end = 0
+        self.times = {}
+        self.pulses = []
+
+    def setting(self, table, count):
+        value = table[0][1]
+        for start, item in table:
+            if start <= count:
+                value = item
+        return value
+
+    def run(self, wanted):
+        """Step time count by count, following the change rules, from the first set to the era's end."""
+        if not self.changes:
+            return
+        first = min(self.changes)
+        resets = sorted(self.core_resets)
+        t = 0
+        rate = ONE
+        valid = False
+        base = None
+        for count in range(first, self.end + 1):
+            while resets and resets[0] <= count:
+                resets.pop(0)
+                valid = False
+                base = None
+                rate = ONE
+            change = self.changes.get(count)
+            if change and (change[0] == "set" or valid):
+                kind, value, new_rate = change
+                rate = ONE + new_rate
+                if kind == "set":
+                    t = value
+                    valid = True
+                    base = t // SECOND
+                else:
+                    t = t + rate + value
+            elif valid:
+                t += rate
+            if not valid:
+                continue
+            if count in wanted:
+                self.times[count] = t
+            second = t // SECOND
+            if second > base:
+                self.pulses.append((count, second, t - second * SECOND, second - base - 1))
+                base = second
+
+
+def read_log(path):
+    eras = [Era(0)]
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            era = eras[-1]
+            kind, values = words[0], words[1:]
+            try:
+                if kind == "era":
+                    if era.changes or era.events or era.pins or era.reports or era.tags:
+                        eras.append(Era(len(eras)))
+                elif kind in ("set", "steer"):
+                    count, seconds, samples, frac, rate = (int(value) for value in values)
+                    era.changes[count] = (kind, change_value(seconds, samples, frac), signed32(rate))
+                elif kind == "core_reset":
+                    # a core reset drops the change still pending
+                    reset = int(values[0])
+                    era.core_resets.append(reset)
+                    era.changes = {count: item for count, item in era.changes.items() if count < reset}
+                elif kind == "pps_en":
+                    era.pps_enable.append((int(values[1]), values[0] == "1"))
+                elif kind == "width":
+                    era.width.append((int(values[1]), int(values[0])))
+                elif kind == "pin":
+                    era.pins.append((int(values[0]), int(values[1])))
+                elif kind == "report":
+                    era.reports.append(tuple(int(value) for value in values[:6]))
+                elif kind == "event":
+                    era.events.append((int(values[0]), values[1]))
+                elif kind == "tag":
+                    era.tags.append(tuple(int(value) for value in values[:5]))
+                elif kind == "end":
+                    era.end = int(values[0])
+                else:
+                    raise ValueError(kind)
+            except (ValueError, IndexError):
+                raise SystemExit(f"{path}:{number}: cannot read '{line.strip()}'")
+    return eras
+
+
+def check_era(era, margin):
+    cases = []
+    wanted = {count for count, mode in era.events if mode == "expect"}
+    era.run(wanted)
+    prefix = f"era {era.number}"
+
+    # PPS pin: one rise per enabled pulse, at its count, for the programmed width
+    due = [pulse for pulse in era.pulses if pulse[0] + margin <= era.end]
+    pins = list(era.pins)
+    previous_end = -1
+    for count, second, residual, skipped in due:
+        enabled = era.setting(era.pps_enable, count)
+        width = era.setting(era.width, count)
+        if not enabled or width == 0 or count < previous_end:
+            if pins and pins[0][0] == count:
+                cases.append(f"{prefix} second {second}: pin rose at count {count} with the output off or high")
+                pins.pop(0)
+            continue
+        if not pins:
+            cases.append(f"{prefix} second {second}: pin expected at count {count}, no rise seen")
+            continue
+        seen, high = pins.pop(0)
+        if seen != count:
+            cases.append(f"{prefix} second {second}: pin expected at count {count}, rose at {seen}")
+        elif high >= 0 and high != width:
+            cases.append(f"{prefix} second {second}: pin high for {high} fe_clk cycles, expected {width}")
+        previous_end = count + width
+    for seen, _ in pins:
+        if seen + margin <= era.end:
+            cases.append(f"{prefix}: pin rose at count {seen}, no second due there")
+
+    # PPS registers: one report per pulse, in order
+    reports = list(era.reports)
+    for count, second, residual, skipped in due:
+        if not era.setting(era.pps_enable, count):
+            if reports and reports[0][1] == count:
+                reports.pop(0)
+            continue
+        if not reports:
+            cases.append(f"{prefix} second {second} at count {count}: no report read")
+            continue
+        seen = reports.pop(0)
+        seen_second, seen_count, samples, frac, seen_skipped, flags = seen
+        seen_residual = samples * ONE + frac
+        if (seen_second, seen_count, seen_skipped, flags & 1) != (second, count, skipped, 0):
+            cases.append(f"{prefix}: report second {seen_second} count {seen_count} skipped {seen_skipped} "
+                         f"late {flags & 1}, expected second {second} count {count} skipped {skipped} late 0")
+        if abs(seen_residual - residual) > RESIDUAL_TOLERANCE:
+            cases.append(f"{prefix} second {second}: residual {seen_residual / ONE:.10f} samples, "
+                         f"expected {residual / ONE:.10f}")
+    for seen in reports:
+        cases.append(f"{prefix}: report of second {seen[0]} at count {seen[1]} with no pulse due")
+
+    # Event tags: every expected event once, in order, with T at its count
+    expected = [count for count, mode in era.events if mode == "expect"]
+    tags = list(era.tags)
+    for position, count in enumerate(expected):
+        if position >= len(tags):
+            cases.append(f"{prefix}: event at count {count} has no tag")
+            continue
+        tag_count, seconds, samples, frac, flags = tags[position]
+        if tag_count != count:
+            cases.append(f"{prefix}: tag {position} at count {tag_count}, event at {count}")
+            continue
+        truth = era.times.get(count)
+        if (flags & 1) != (truth is not None):
+            cases.append(f"{prefix}: tag at count {count} time-valid flag {flags & 1}, "
+                         f"expected {int(truth is not None)}")
+        elif truth is not None and seconds * SECOND + samples * ONE + frac != truth:
+            cases.append(f"{prefix}: tag at count {count} time {seconds} s + {samples}.{frac:08x}, "
+                         f"expected {truth // SECOND} s + {(truth % SECOND) // ONE}.{truth % ONE:08x}")
+    for tag in tags[len(expected):]:
+        cases.append(f"{prefix}: extra tag at count {tag[0]}")
+    return cases, len(due)
+
+
+def check_log(path, margin=2000):
+    """Print every difference between the run log and the model; 0 when there is none."""
+    eras = read_log(path)
+    cases = []
+    pulses = events = 0
+    for era in eras:
+        found, due = check_era(era, margin)
+        cases += found
+        pulses += due
+        events += len(era.tags)
+    print(f"time-check: {len(eras)} count timelines, {pulses} seconds due, {events} tags, "
+          f"{len(cases)} differences")
+    for case in cases[:40]:
+        print(f"  {case}")
+    for era in eras:
+        for count, second, residual, skipped in era.pulses:
+            print(f"  model: era {era.number} second {second} at count {count}, residual "
+                  f"{residual / ONE:.6f} samples, {skipped} skipped")
+    return 1 if cases or (pulses == 0 and events == 0) else 0
