@@ -1105,6 +1105,8 @@ module tb_top;
     finish();
   endtask
 
+`include "tb_top_time_tests.svh"
+
   // ---------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------
@@ -1128,6 +1130,11 @@ module tb_top;
       "search_l1": test_search("l1");
       "search_l5": test_search("l5");
       "handover": test_handover();
+      "pps": test_pps();
+      "pps_steer": test_pps_steer();
+      "events": test_events();
+      "stats": test_stats();
+      "stats_track": test_stats_track();
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);

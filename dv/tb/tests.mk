@@ -212,3 +212,66 @@ top_bias_zero_l1l5_TOP := tb_top
 top_bias_zero_l1l5_ARGS := +test=bias_zero +reset_sync_edges=2 +bias +end_count=8300000 +max_cycles=80000000
 top_bias_zero_l1l5_SEED := 44
 top_bias_zero_l1l5_TIMEOUT := 36000
+
+# PPS, event tags and front-end statistics, checked by the model's time-check
+# and stats-check
+
+TESTS += top_pps_l1
+top_pps_l1_FILES := dv/tb/files_l1.f
+top_pps_l1_TOP := tb_top
+top_pps_l1_ARGS := +test=pps +reset_sync_edges=2 +max_cycles=4000000
+top_pps_l1_SEED := 61
+
+TESTS += top_pps_l1l5
+top_pps_l1l5_FILES := dv/tb/files_l1l5.f
+top_pps_l1l5_TOP := tb_top
+top_pps_l1l5_ARGS := +test=pps +reset_sync_edges=2 +max_cycles=4000000
+top_pps_l1l5_SEED := 62
+
+TESTS += top_pps_steer_l1
+top_pps_steer_l1_FILES := dv/tb/files_l1.f
+top_pps_steer_l1_TOP := tb_top
+top_pps_steer_l1_ARGS := +test=pps_steer +reset_sync_edges=2 +max_cycles=4000000
+top_pps_steer_l1_SEED := 63
+
+TESTS += top_pps_steer_l1l5
+top_pps_steer_l1l5_FILES := dv/tb/files_l1l5.f
+top_pps_steer_l1l5_TOP := tb_top
+top_pps_steer_l1l5_ARGS := +test=pps_steer +reset_sync_edges=2 +max_cycles=4000000
+top_pps_steer_l1l5_SEED := 64
+
+TESTS += top_events_l1
+top_events_l1_FILES := dv/tb/files_l1.f
+top_events_l1_TOP := tb_top
+top_events_l1_ARGS := +test=events +reset_sync_edges=2 +max_cycles=3000000
+top_events_l1_SEED := 65
+
+TESTS += top_events_l1l5
+top_events_l1l5_FILES := dv/tb/files_l1l5.f
+top_events_l1l5_TOP := tb_top
+top_events_l1l5_ARGS := +test=events +reset_sync_edges=2 +max_cycles=3000000
+top_events_l1l5_SEED := 66
+
+TESTS += top_stats_l1
+top_stats_l1_FILES := dv/tb/files_l1.f
+top_stats_l1_TOP := tb_top
+top_stats_l1_ARGS := +test=stats +reset_sync_edges=2 +max_cycles=3000000
+top_stats_l1_SEED := 67
+
+TESTS += top_stats_l1l5
+top_stats_l1l5_FILES := dv/tb/files_l1l5.f
+top_stats_l1l5_TOP := tb_top
+top_stats_l1l5_ARGS := +test=stats +reset_sync_edges=2 +max_cycles=3000000
+top_stats_l1l5_SEED := 68
+
+TESTS += top_stats_track_l1
+top_stats_track_l1_FILES := dv/tb/files_l1.f
+top_stats_track_l1_TOP := tb_top
+top_stats_track_l1_ARGS := +test=stats_track +reset_sync_edges=2 +end_count=190000 +max_cycles=5000000
+top_stats_track_l1_SEED := 69
+
+TESTS += top_stats_track_l1l5
+top_stats_track_l1l5_FILES := dv/tb/files_l1l5.f
+top_stats_track_l1l5_TOP := tb_top
+top_stats_track_l1l5_ARGS := +test=stats_track +reset_sync_edges=2 +end_count=190000 +max_cycles=5000000
+top_stats_track_l1l5_SEED := 70

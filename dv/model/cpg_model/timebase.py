@@ -32,6 +32,7 @@ class Era:
         self.reports = []
         self.end = 0
         self.times = {}
+        self.all_times = {}
         self.pulses = []
 
     def setting(self, table, count):
@@ -41,12 +42,16 @@ class Era:
                 value = item
         return value
 
+    def time_at(self, count):
+        return self.all_times.get(count, 0)
+
     def run(self, wanted):
         """Step time count by count, following the change rules, from the first set to the era's end."""
         if not self.changes:
             return
         first = min(self.changes)
         resets = sorted(self.core_resets)
+        reported = {report[1] for report in self.reports}
         t = 0
         rate = ONE
         valid = False
@@ -73,6 +78,8 @@ class Era:
                 continue
             if count in wanted:
                 self.times[count] = t
+            if count in reported:
+                self.all_times[count] = t
             second = t // SECOND
             if second > base:
                 self.pulses.append((count, second, t - second * SECOND, second - base - 1))
@@ -123,6 +130,10 @@ def read_log(path):
 
 def check_era(era, margin):
     cases = []
+    # an era cut by an fe reset ends at the last count it mentions
+    seen = [count for count, _ in era.events] + [tag[0] for tag in era.tags] + [pin[0] for pin in era.pins]
+    seen += [report[1] for report in era.reports] + list(era.changes) + era.core_resets
+    era.end = max([era.end] + seen)
     wanted = {count for count, mode in era.events if mode == "expect"}
     era.run(wanted)
     prefix = f"era {era.number}"
@@ -169,8 +180,12 @@ def check_era(era, margin):
             cases.append(f"{prefix}: report second {seen_second} count {seen_count} skipped {seen_skipped} "
                          f"late {flags & 1}, expected second {second} count {count} skipped {skipped} late 0")
         if abs(seen_residual - residual) > RESIDUAL_TOLERANCE:
+            # T at the reported count minus the design's own T(N) - K shows a time offset as one number
+            offset = era.time_at(seen_count) - seen_second * SECOND - seen_residual if seen_count >= 0 else None
             cases.append(f"{prefix} second {second}: residual {seen_residual / ONE:.10f} samples, "
-                         f"expected {residual / ONE:.10f}")
+                         f"expected {residual / ONE:.10f}"
+                         + (f" (the design's T at its count is {offset / ONE:.10f} samples behind the model)"
+                            if offset is not None else ""))
     for seen in reports:
         cases.append(f"{prefix}: report of second {seen[0]} at count {seen[1]} with no pulse due")
 
