@@ -2,6 +2,11 @@
 
   localparam [15:0] REG_TIME_CTRL = 16'h0100;
   localparam [15:0] REG_TIME_STATUS = 16'h0104;
+  localparam [15:0] REG_COUNT_LO = 16'h0120;
+  localparam [15:0] REG_COUNT_HI = 16'h0124;
+  localparam [15:0] REG_TIME_SEC = 16'h0128;
+  localparam [15:0] REG_TIME_FRAC = 16'h012C;
+  localparam [15:0] REG_TIME_SAMPLES = 16'h0130;
   localparam [15:0] REG_CHANGE_COUNT_LO = 16'h0140;
   localparam [15:0] REG_CHANGE_COUNT_HI = 16'h0144;
   localparam [15:0] REG_CHANGE_SEC = 16'h0148;
@@ -170,6 +175,7 @@
   // ---------------------------------------------------------------------
   integer pps_reports = 0;
   integer pin_rises_reported = 0;
+  integer pps_irqs_timed = 0;
   bit     stats_on = 1'b0;
 
   task automatic read_pps_report;
@@ -183,6 +189,14 @@
     u_axil.read(REG_PPS_FLAGS, flags);
     log_time($sformatf("report %0d %0d %0d %0d %0d %0d", second, {hi, lo}, samples, frac, skipped, flags));
     pps_reports++;
+
+    // live time next to it, which the model checks too
+    u_axil.read(REG_COUNT_LO, lo);
+    u_axil.read(REG_COUNT_HI, hi);
+    u_axil.read(REG_TIME_SEC, second);
+    u_axil.read(REG_TIME_FRAC, frac);
+    u_axil.read(REG_TIME_SAMPLES, samples);
+    log_time($sformatf("time %0d %0d %0d %0d", {hi, lo}, second, samples, frac));
   endtask
 
   task automatic service_irq;
@@ -192,6 +206,7 @@
     if (status & IRQ_PPS_BIT) begin
       // the interrupt follows the pin within a few crossing cycles
       if (pin_rises != pin_rises_reported) begin
+        pps_irqs_timed++;
         if (irq_rise_cycle < pin_rise_cycle || irq_rise_cycle > pin_rise_cycle + 200)
           fail($sformatf("PPS interrupt at core cycle %0d, pin rose at %0d", irq_rise_cycle, pin_rise_cycle));
         pin_rises_reported = pin_rises;
@@ -304,6 +319,7 @@
     run_to(first_pin + 12000 + 2500);
     if (pin_rises != rises) fail("pin rose again while high");
     if (pps_reports < 7) fail($sformatf("%0d PPS reports, expected 7 or more", pps_reports));
+    if (pps_irqs_timed < 5) fail($sformatf("%0d PPS interrupts timed against the pin", pps_irqs_timed));
 
     close_time_log();
     finish();
@@ -508,6 +524,7 @@
   logic [31:0] last_bank[2][BANK_WORDS];
   integer windows_read[2] = '{0, 0};
   bit     check_stats_irq = 1'b1;
+  integer stats_irqs_timed = 0;
 
   function automatic logic [15:0] bank_base(input integer band);
     return band == 0 ? 16'h0A00 : 16'h0B00;
@@ -534,6 +551,7 @@
   task automatic service_stats(input bit from_irq);
     logic [31:0] held;
     logic [31:0] words[BANK_WORDS];
+    logic [31:0] lost;
     string line;
     longint last;
     u_axil.read(REG_FE_STATS_HELD, held);
@@ -544,23 +562,31 @@
       line = $sformatf("bank %s", band == 0 ? "l1" : "l5");
       foreach (words[word]) line = {line, $sformatf(" %08h", words[word])};
       log_stats(line);
+      u_axil.read(band == 0 ? REG_FE_STATS_LOST_L1 : REG_FE_STATS_LOST_L5, lost);
+      log_stats($sformatf("lost %s %0d %0d", band == 0 ? "l1" : "l5", lost, u_l1.count));
       last_bank[band] = words;
       windows_read[band]++;
       bank_logged[band] = 1'b1;
       // the window's last count reached the core a few cycles before the interrupt
       last = {words[2], words[1]} + (longint'(1) << stats_log2) - 1;
-      if (from_irq && check_stats_irq && band == 0 &&
-          (irq_rise_count < last + 1 || irq_rise_count > last + 40))
-        fail($sformatf("FE_STATS interrupt with the band port at %0d, window ends at %0d", irq_rise_count, last));
+      if (from_irq && check_stats_irq && band == 0) begin
+        stats_irqs_timed++;
+        if (irq_rise_count < last + 1 || irq_rise_count > last + 40)
+          fail($sformatf("FE_STATS interrupt with the band port at %0d, window ends at %0d", irq_rise_count, last));
+      end
     end
-    if (!stats_hold) release_banks();
+    if (!stats_hold && (bank_logged[0] || bank_logged[1])) release_banks();
   endtask
 
+  // Release the banks already read. A window copied since the last look
+  // stays held until it has been read.
   task automatic release_banks;
     logic [31:0] held;
+    logic [31:0] release_bits;
     u_axil.read(REG_FE_STATS_HELD, held);
-    if (held != 0) u_axil.write(REG_FE_STATS_HELD, held);
-    for (integer band = 0; band <= L5_EN; band++) if (held[band]) bank_logged[band] = 1'b0;
+    release_bits = held & {30'h0, bank_logged[1], bank_logged[0]};
+    if (release_bits != 0) u_axil.write(REG_FE_STATS_HELD, release_bits);
+    for (integer band = 0; band <= L5_EN; band++) if (release_bits[band]) bank_logged[band] = 1'b0;
   endtask
 
   task automatic stats_control(input integer log2, input bit enable);
@@ -633,7 +659,9 @@
   task automatic close_stats_log;
     $fclose(stats_log);
     stats_log = 0;
-    $display("%t statistics: %0d L1 and %0d L5 windows read", $realtime, windows_read[0], windows_read[1]);
+    $display("%t statistics: %0d L1 and %0d L5 windows read, %0d interrupts timed", $realtime, windows_read[0],
+             windows_read[1], stats_irqs_timed);
+    if (stats_irqs_timed == 0) fail("no FE_STATS interrupt was timed");
     run_model("stats-check --dir . --banks banks.txt");
   endtask
 
@@ -663,14 +691,14 @@
     windows(3);
 
     // hold the banks over three windows: those are lost, and the bank keeps
-    // its window
+    // its window. The checks run in the middle of the fourth.
     stats_hold = 1'b1;
     windows(1);
     held_seq = last_bank[0][0];
     for (integer band = 0; band <= L5_EN; band++)
       u_axil.read(band == 0 ? REG_FE_STATS_LOST_L1 : REG_FE_STATS_LOST_L5, lost_before[band]);
     u_axil.write(REG_IRQ_STATUS, IRQ_STATS_BIT);
-    wait_count(u_l1.count + 3 * 4096 + 1000);
+    wait_count({last_bank[0][2], last_bank[0][1]} + 4 * 4096 + 2048);
     u_axil.read_check(REG_IRQ_STATUS, 32'h0, IRQ_STATS_BIT);
     u_axil.read_check(REG_FE_STATS_HELD, L5_EN ? 32'h3 : 32'h1);
     for (integer band = 0; band <= L5_EN; band++) begin
@@ -735,16 +763,42 @@
     finish();
   endtask
 
-  // Statistics during tracking, with one window spanning a FIFO overflow
-  task automatic test_stats_track;
-    longint      start_block;
-    longint      end_count;
-    longint      last_count;
+  // Hold the core clock in the middle of a statistics window, so that the
+  // sample FIFO overflows there. Past about 120 fe_clk cycles the gap fill
+  // itself overflows the FIFO again, so the filled counts form more than one
+  // run and the model can only bound the window.
+  task automatic stats_overflow(input integer hold);
     longint      first;
     logic [31:0] gap_before;
     logic [31:0] gap_after;
     logic [31:0] dropped_before;
     logic [31:0] dropped_after;
+    u_axil.read(REG_FE_GAP, gap_before);
+    u_axil.read(REG_FE_DROPPED, dropped_before);
+    while (u_l1.count % 4096 != 1000) @(posedge fe_clk);
+    first = u_l1.count;
+    check_stats_irq = 1'b0;
+    clk_hold = 1'b1;
+    wait_fe(hold);
+    clk_hold = 1'b0;
+    wait_core(4000);
+    u_axil.read(REG_FE_GAP, gap_after);
+    u_axil.read(REG_FE_DROPPED, dropped_after);
+    if (gap_after == gap_before) fail("holding the core clock dropped no sample");
+    if (gap_after - gap_before != dropped_after - dropped_before)
+      fail($sformatf("%0d counts filled for %0d dropped", gap_after - gap_before, dropped_after - dropped_before));
+    log_stats($sformatf("overflow %0d %0d %0d %s", first, u_l1.count, gap_after - gap_before,
+                        hold <= 120 ? "exact" : "bounds"));
+    check_options = {check_options, $sformatf(" --lost %0d %0d", first - 64, u_l1.count + 64)};
+    windows(1);
+    check_stats_irq = 1'b1;
+  endtask
+
+  // Statistics during tracking, with windows spanning FIFO overflows
+  task automatic test_stats_track;
+    longint start_block;
+    longint end_count;
+    longint last_count;
 
     run_model($sformatf("scenario --name track_one --build %s --out . --ms 5", L5_EN ? "l1l5" : "l1"));
     u_l1.open_file("band_l1.hex");
@@ -769,19 +823,11 @@
       run_to(u_l1.count + 2000);
       collect_records();
     end
-    windows(1);
-    first = u_l1.count;
-    u_axil.read(REG_FE_GAP, gap_before);
-    u_axil.read(REG_FE_DROPPED, dropped_before);
-    check_stats_irq = 1'b0;
-    overflow_fifo();
-    u_axil.read(REG_FE_GAP, gap_after);
-    u_axil.read(REG_FE_DROPPED, dropped_after);
-    if (gap_after - gap_before != dropped_after - dropped_before)
-      fail($sformatf("%0d counts filled for %0d dropped", gap_after - gap_before, dropped_after - dropped_before));
-    log_stats($sformatf("overflow %0d %0d %0d", first, u_l1.count, gap_after - gap_before));
-    windows(1);
-    check_stats_irq = 1'b1;
+    stats_overflow(110);
+    collect_records();
+    windows(2);
+    collect_records();
+    stats_overflow(300);
 
     while (u_l1.count < end_count) begin
       run_to(u_l1.count + 2000);

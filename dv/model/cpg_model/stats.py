@@ -98,12 +98,13 @@ class BandState:
     """What the check knows about one band's sequence numbers."""
 
     def __init__(self):
-        self.origins = None
-        self.last_seq = None
+        self.reset()
 
     def reset(self):
         self.origins = None
         self.last_seq = None
+        self.last_lost = None
+        self.lost_seq = None
 
 
 def check_banks(folder, banks_path):
@@ -144,15 +145,28 @@ def check_banks(folder, banks_path):
                 origin = next(iter(item.origins))
                 completed = (at >> log2 << log2) - origin >> log2
                 item.origins = {ceil_to(dropped, log2) - (completed << log2)}
+                item.last_lost = None
         elif kind == "core_reset":
             for band in BANDS:
                 state[band].reset()
             gaps = []
             overflows = []
         elif kind == "overflow":
-            # overflow FIRST LAST FILLED: FILLED consecutive counts between FIRST and LAST were filled
+            # overflow FIRST LAST FILLED MODE: FILLED counts between FIRST and LAST were filled, in one
+            # run (MODE exact), or in runs the testbench can't place (MODE bounds)
             first, last, filled = (int(value) for value in words[1:4])
-            overflows.append([first, last, filled, None])
+            overflows.append([first, last, filled, None, words[4] if len(words) > 4 else "exact"])
+        elif kind == "lost":
+            # lost BAND VALUE COUNT, read right after each bank: every window between two banks was lost
+            band, lost = words[1], int(words[2])
+            item = state[band]
+            if item.last_lost is not None and item.last_seq is not None and item.lost_seq is not None:
+                skipped = item.last_seq - item.lost_seq - 1
+                if lost - item.last_lost != skipped:
+                    cases.append(f"{band} window {item.last_seq}: {skipped} windows skipped since window "
+                                 f"{item.lost_seq}, lost counter moved by {lost - item.last_lost}")
+            item.last_lost = lost
+            item.lost_seq = item.last_seq
         elif kind == "bank":
             band = words[1]
             seen = [int(value, 16) for value in words[2:]]
@@ -181,6 +195,8 @@ def check_banks(folder, banks_path):
             if not touching:
                 expected = window(bands[band], start, log2, gaps)
                 report(cases, band, start, expected, seen)
+            elif touching[0][4] == "bounds":
+                bounded(cases, band, start, bands[band], log2, gaps, touching[0], seen)
             else:
                 # the filled counts lie somewhere in the range; the offsets that agree are kept
                 gap = touching[0]
@@ -207,3 +223,20 @@ def report(cases, band, start, expected, seen, note=""):
     for name, mine, theirs in zip(FIELDS[1:], expected, seen[1:]):
         if mine != theirs:
             cases.append(f"{band} window at {start}: {name} {theirs:#x}, expected {mine:#x}{note}")
+
+
+def bounded(cases, band, start, words, log2, gaps, gap, seen):
+    """A window whose filled counts are somewhere in a range: counts and histograms between the two extremes."""
+    first, last, filled = gap[:3]
+    none = window(words, start, log2, gaps)
+    every = window(words, start, log2, gaps + [(first, last)])
+    note = f" ({filled} counts filled somewhere in {first}..{last})"
+    if seen[3] != none[2] - filled or seen[4] != none[3] + filled:
+        cases.append(f"{band} window at {start}: present {seen[3]} missing {seen[4]}, expected "
+                     f"{none[2] - filled} and {none[3] + filled}{note}")
+    for index in [6, 7] + list(range(10, 42)):
+        low, high = every[index], none[index]
+        if not low <= seen[index + 1] <= high:
+            cases.append(f"{band} window at {start}: {FIELDS[index + 1]} {seen[index + 1]:#x}, expected "
+                         f"{low:#x} to {high:#x}{note}")
+    print(f"stats-check: {band} window at {start} spans a cascaded overflow, checked against bounds")

@@ -28,6 +28,7 @@ class Era:
         self.width = [(0, 4092000)]
         self.events = []
         self.tags = []
+        self.snapshots = []
         self.pins = []
         self.reports = []
         self.end = 0
@@ -117,6 +118,8 @@ def read_log(path):
                     era.reports.append(tuple(int(value) for value in values[:6]))
                 elif kind == "event":
                     era.events.append((int(values[0]), values[1]))
+                elif kind == "time":
+                    era.snapshots.append(tuple(int(value) for value in values[:4]))
                 elif kind == "tag":
                     era.tags.append(tuple(int(value) for value in values[:5]))
                 elif kind == "end":
@@ -133,9 +136,10 @@ def check_era(era, margin):
     # an era cut by an fe reset ends at the last count it mentions
     seen = [count for count, _ in era.events] + [tag[0] for tag in era.tags] + [pin[0] for pin in era.pins]
     seen += [report[1] for report in era.reports] + list(era.changes) + era.core_resets
+    seen += [snapshot[0] for snapshot in era.snapshots]
     era.end = max([era.end] + seen)
     wanted = {count for count, mode in era.events if mode == "expect"}
-    era.run(wanted)
+    era.run(wanted | {snapshot[0] for snapshot in era.snapshots})
     prefix = f"era {era.number}"
 
     # PPS pin: one rise per enabled pulse, at its count, for the programmed width
@@ -189,6 +193,14 @@ def check_era(era, margin):
     for seen in reports:
         cases.append(f"{prefix}: report of second {seen[0]} at count {seen[1]} with no pulse due")
 
+    # Live time read from TIME_* at the snapshot count
+    for count, seconds, samples, frac in era.snapshots:
+        truth = era.times.get(count)
+        value = seconds * SECOND + samples * ONE + frac
+        if truth is not None and value != truth:
+            cases.append(f"{prefix}: TIME_* at count {count} {seconds} s + {samples}.{frac:08x}, "
+                         f"expected {truth // SECOND} s + {(truth % SECOND) // ONE}.{truth % ONE:08x}")
+
     # Event tags: every expected event once, in order, with T at its count
     expected = [count for count, mode in era.events if mode == "expect"]
     tags = list(era.tags)
@@ -222,8 +234,9 @@ def check_log(path, margin=2000):
         cases += found
         pulses += due
         events += len(era.tags)
+    snapshots = sum(len(era.snapshots) for era in eras)
     print(f"time-check: {len(eras)} count timelines, {pulses} seconds due, {events} tags, "
-          f"{len(cases)} differences")
+          f"{snapshots} time snapshots, {len(cases)} differences")
     for case in cases[:40]:
         print(f"  {case}")
     for era in eras:
