@@ -1132,6 +1132,7 @@ module tb_top;
       "handover": test_handover();
       "pps": test_pps();
       "pps_steer": test_pps_steer();
+      "pps_resets": test_pps_resets();
       "events": test_events();
       "stats": test_stats();
       "stats_track": test_stats_track();

@@ -362,6 +362,51 @@
   endtask
 
   // ---------------------------------------------------------------------
+  // A reset of either domain while the fe side waits for a PPS target
+  // ---------------------------------------------------------------------
+  task automatic test_pps_resets;
+    longint n_set, n_pps;
+
+    power_on();
+    open_time_log();
+    u_axil.write(REG_PPS_WIDTH, PPS_WIDTH_TEST);
+    log_time($sformatf("width %0d %0d", PPS_WIDTH_TEST, u_l1.count));
+    u_axil.write(REG_TIME_CTRL, 32'h2);
+    log_time($sformatf("pps_en 1 %0d", u_l1.count));
+
+    // the target is handed over at most 4,080 counts ahead, so by 1,500
+    // counts before the pulse the fe side holds it
+    set_near_second(2000, 9000, 32'sd0, 32'd0, n_set, n_pps);
+    wait_count(n_pps - 1500);
+    core_reset(100);
+    log_time($sformatf("core_reset %0d", u_l1.count));
+    log_time($sformatf("pps_en 0 %0d", u_l1.count));
+    wait_core(100);
+    u_axil.write(REG_FE_CTRL, 32'h1);
+    u_axil.read_check(REG_TIME_STATUS, 32'h0, 32'h6);
+    u_axil.read_check(REG_PPS_WIDTH, 32'd4092000);
+    wait_count(n_pps + 2500);
+    if (pin_rises != 0) fail("PPS pin rose after a core reset dropped its target");
+
+    // the same with an fe reset, which also breaks time
+    u_axil.write(REG_PPS_WIDTH, PPS_WIDTH_TEST);
+    log_time($sformatf("width %0d %0d", PPS_WIDTH_TEST, u_l1.count));
+    u_axil.write(REG_TIME_CTRL, 32'h2);
+    log_time($sformatf("pps_en 1 %0d", u_l1.count));
+    set_near_second(2001, 9000, 32'sd0, 32'd0, n_set, n_pps);
+    wait_count(n_pps - 1500);
+    fe_reset(8);
+    log_time("era");
+    wait_fe(200);
+    u_axil.read_check(REG_TIME_STATUS, 32'h1, 32'h7);
+    wait_count(n_pps + 2500);
+    if (pin_rises != 0) fail("PPS pin rose after an fe reset dropped its target");
+
+    close_time_log();
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------
   // Event tags
   // ---------------------------------------------------------------------
   integer events_expected = 0;

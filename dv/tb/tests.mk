@@ -240,6 +240,18 @@ top_pps_steer_l1l5_TOP := tb_top
 top_pps_steer_l1l5_ARGS := +test=pps_steer +reset_sync_edges=2 +max_cycles=4000000
 top_pps_steer_l1l5_SEED := 64
 
+TESTS += top_pps_resets_l1
+top_pps_resets_l1_FILES := dv/tb/files_l1.f
+top_pps_resets_l1_TOP := tb_top
+top_pps_resets_l1_ARGS := +test=pps_resets +reset_sync_edges=2 +max_cycles=3000000
+top_pps_resets_l1_SEED := 71
+
+TESTS += top_pps_resets_l1l5
+top_pps_resets_l1l5_FILES := dv/tb/files_l1l5.f
+top_pps_resets_l1l5_TOP := tb_top
+top_pps_resets_l1l5_ARGS := +test=pps_resets +reset_sync_edges=2 +max_cycles=3000000
+top_pps_resets_l1l5_SEED := 72
+
 TESTS += top_events_l1
 top_events_l1_FILES := dv/tb/files_l1.f
 top_events_l1_TOP := tb_top

@@ -243,4 +243,7 @@ def check_log(path, margin=2000):
         for count, second, residual, skipped in era.pulses:
             print(f"  model: era {era.number} second {second} at count {count}, residual "
                   f"{residual / ONE:.6f} samples, {skipped} skipped")
-    return 1 if cases or (pulses == 0 and events == 0) else 0
+    if not any(era.changes for era in eras):
+        print("time-check: the log holds no time change, so nothing was checked")
+        return 1
+    return 1 if cases else 0
