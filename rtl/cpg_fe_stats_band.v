@@ -1,12 +1,12 @@
 // Statistics of one band: window accumulation, read bank, hold bit and lost
 // counter.
 //
-// The band sample of each count is turned into its terms (levels, squares, the
-// I*Q product and the histogram bins) in the first stage, and the window flags
-// from cpg_fe_stats arrive with it. The second stage accumulates. On the edge
-// after the last count has been added the sums are complete, and we either copy
-// them into the bank or, while software still holds the bank, count the window
-// as lost. A release written on that edge frees the bank in time for the copy.
+// Each count's band sample becomes its terms (levels, squares, the I*Q product
+// and the histogram bins) in the first stage, next to the window flags from
+// cpg_fe_stats, and the second stage accumulates. On the edge after the last
+// addition the sums are complete, and we copy them into the bank unless
+// software still holds it, in which case the window is lost. A release written
+// on that same edge frees the bank in time for the copy.
 `include "cpg_defs.vh"
 `include "cpg_fe_defs.vh"
 
@@ -67,6 +67,7 @@ module cpg_fe_stats_band (
   // bank
   reg                                   held_reg;
   reg         [                   31:0] lost_reg;
+  reg                                   lose_reg;
   reg                                   copied_reg;
   reg         [`CPG_FE_STATS_SEQ_W-1:0] bank_seq_reg;
   reg         [       `CPG_COUNT_W-1:0] bank_start_reg;
@@ -222,15 +223,19 @@ module cpg_fe_stats_band (
   assign keep = ready_reg & (!held_reg | release_bank);
   assign lose = ready_reg & held_reg & !release_bank;
 
+  // The lost counter moves one cycle after the decision, which keeps the
+  // release decode off its carry chain.
   always @(posedge clk) begin
     if (!rst_n) begin
       held_reg   <= 1'b0;
       lost_reg   <= 32'd0;
+      lose_reg   <= 1'b0;
       copied_reg <= 1'b0;
     end else begin
       held_reg   <= keep | (held_reg & !release_bank);
       copied_reg <= keep;
-      if (lose) begin
+      lose_reg   <= lose;
+      if (lose_reg) begin
         lost_reg <= lost_reg + 1'b1;
       end
     end
