@@ -1134,6 +1134,7 @@ module tb_top;
       "pps_steer": test_pps_steer();
       "pps_resets": test_pps_resets();
       "events": test_events();
+      "events_second": test_events_second();
       "stats": test_stats();
       "stats_track": test_stats_track();
       default: begin

@@ -510,6 +510,20 @@
     u_axil.read_check(REG_TIME_STATUS, 32'h0, 32'h10);
     u_axil.read_check(REG_EVENT_STATUS, 32'h0);
 
+    // a masked EVENT sets its status bit and leaves irq low until enabled
+    u_axil.write(REG_IRQ_ENABLE, 32'h0);
+    u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    send_event(2, 30, 1'b1);
+    wait_count(u_l1.count + 300);
+    u_axil.read_check(REG_IRQ_STATUS, IRQ_EVENT_BIT, IRQ_EVENT_BIT);
+    u_axil.read_check(REG_IRQ_PENDING, 32'h0);
+    if (irq !== 1'b0) fail("irq high with EVENT masked");
+    u_axil.write(REG_IRQ_ENABLE, IRQ_EVENT_BIT);
+    wait_core(3);
+    if (irq !== 1'b1) fail("irq low with EVENT pending and enabled");
+    u_axil.read_check(REG_IRQ_PENDING, IRQ_EVENT_BIT, IRQ_EVENT_BIT);
+    read_tags(1, 1'b0);
+
     // an event while the fe side is in reset is never tagged, and one after
     // it has no time until time is set again
     at = u_l1.count;
@@ -556,6 +570,21 @@
     wait_count(u_l1.count + 300);
     read_tags(4, 1'b0);
 
+    close_time_log();
+    finish();
+  endtask
+
+  // Tags on both sides of a second boundary
+  task automatic test_events_second;
+    longint n_set, n_pps;
+
+    power_on();
+    open_time_log();
+    set_near_second(50, 3000, 32'sd4000, 32'd0, n_set, n_pps);
+    wait_count(n_set + 100);
+    for (integer number = 0; number < 6; number++) send_event(3, 600, 1'b1);
+    wait_count(u_l1.count + 300);
+    read_tags(6, 1'b0);
     close_time_log();
     finish();
   endtask

@@ -264,6 +264,18 @@ top_events_l1l5_TOP := tb_top
 top_events_l1l5_ARGS := +test=events +reset_sync_edges=2 +max_cycles=3000000
 top_events_l1l5_SEED := 66
 
+TESTS += top_events_second_l1
+top_events_second_l1_FILES := dv/tb/files_l1.f
+top_events_second_l1_TOP := tb_top
+top_events_second_l1_ARGS := +test=events_second +reset_sync_edges=2 +max_cycles=2000000
+top_events_second_l1_SEED := 73
+
+TESTS += top_events_second_l1l5
+top_events_second_l1l5_FILES := dv/tb/files_l1l5.f
+top_events_second_l1l5_TOP := tb_top
+top_events_second_l1l5_ARGS := +test=events_second +reset_sync_edges=2 +max_cycles=2000000
+top_events_second_l1l5_SEED := 74
+
 TESTS += top_stats_l1
 top_stats_l1_FILES := dv/tb/files_l1.f
 top_stats_l1_TOP := tb_top

@@ -12,6 +12,12 @@ def signed32(value):
     return value - (1 << 32) if value >> 31 else value
 
 
+def fields(value):
+    """Seconds, whole samples below 40,920,000 and fraction, as the registers show T."""
+    seconds, sub = divmod(value, SECOND)
+    return seconds, sub // ONE, sub % ONE
+
+
 def change_value(seconds, samples, frac):
     """CHANGE_SEC (two's complement), CHANGE_SAMPLES and CHANGE_FRAC as one value in 2^-32 sample."""
     return signed32(seconds) * SECOND + samples * ONE + frac
@@ -196,8 +202,7 @@ def check_era(era, margin):
     # Live time read from TIME_* at the snapshot count
     for count, seconds, samples, frac in era.snapshots:
         truth = era.times.get(count)
-        value = seconds * SECOND + samples * ONE + frac
-        if truth is not None and value != truth:
+        if truth is not None and (seconds, samples, frac) != fields(truth):
             cases.append(f"{prefix}: TIME_* at count {count} {seconds} s + {samples}.{frac:08x}, "
                          f"expected {truth // SECOND} s + {(truth % SECOND) // ONE}.{truth % ONE:08x}")
 
@@ -216,7 +221,7 @@ def check_era(era, margin):
         if (flags & 1) != (truth is not None):
             cases.append(f"{prefix}: tag at count {count} time-valid flag {flags & 1}, "
                          f"expected {int(truth is not None)}")
-        elif truth is not None and seconds * SECOND + samples * ONE + frac != truth:
+        elif truth is not None and (seconds, samples, frac) != fields(truth):
             cases.append(f"{prefix}: tag at count {count} time {seconds} s + {samples}.{frac:08x}, "
                          f"expected {truth // SECOND} s + {(truth % SECOND) // ONE}.{truth % ONE:08x}")
     for tag in tags[len(expected):]:
