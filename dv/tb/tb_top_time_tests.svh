@@ -427,10 +427,12 @@
     repeat (low_edges - 1) @(posedge fe_clk);
   endtask
 
-  task automatic read_tags(input integer expected_ready, input bit overflow);
+  // overflow: 0 or 1, or -1 where the specification leaves it open
+  task automatic read_tags(input integer expected_ready, input integer overflow);
     logic [31:0] status, lo, hi, second, frac, samples, flags;
     u_axil.read(REG_EVENT_STATUS, status);
-    if (status[3:0] != expected_ready || status[8] != overflow)
+    if (overflow < 0) overflow = status[8];
+    if (status[3:0] != expected_ready || status[8] != overflow[0])
       fail($sformatf("EVENT_STATUS %h, expected %0d ready, overflow %0d", status, expected_ready, overflow));
     for (integer tag = 0; tag < status[3:0]; tag++) begin
       u_axil.read(REG_EVENT_COUNT_LO, lo);
@@ -442,7 +444,7 @@
       log_time($sformatf("tag %0d %0d %0d %0d %0d", {hi, lo}, second, samples, frac, flags));
       u_axil.write(REG_EVENT_POP, 32'h1);
     end
-    u_axil.read_check(REG_EVENT_STATUS, {23'h0, overflow, 8'h0});
+    u_axil.read_check(REG_EVENT_STATUS, {23'h0, overflow[0], 8'h0});
   endtask
 
   // One event with the interrupt timed: the tag completes once the core's
@@ -509,6 +511,18 @@
     u_axil.write(REG_TIME_STATUS, 32'h10);
     u_axil.read_check(REG_TIME_STATUS, 32'h0, 32'h10);
     u_axil.read_check(REG_EVENT_STATUS, 32'h0);
+
+    // seven events while the core clock is stopped: the four-entry crossing
+    // FIFO keeps the first four, and their counts are still ahead of the
+    // trailing integrator when the core resumes
+    clk_hold = 1'b1;
+    wait_fe(10);
+    for (integer number = 0; number < 7; number++) send_event(4, 20, number < 4);
+    wait_fe(20);
+    clk_hold = 1'b0;
+    wait_count(u_l1.count + 2000);
+    read_tags(4, -1);
+    u_axil.write(REG_TIME_STATUS, 32'h10);
 
     // a masked EVENT sets its status bit and leaves irq low until enabled
     u_axil.write(REG_IRQ_ENABLE, 32'h0);
