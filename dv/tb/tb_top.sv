@@ -1133,6 +1133,7 @@ module tb_top;
       "pps": test_pps();
       "pps_steer": test_pps_steer();
       "pps_resets": test_pps_resets();
+      "pps_late": test_pps_late();
       "events": test_events();
       "events_second": test_events_second();
       "stats": test_stats();

@@ -362,6 +362,40 @@
   endtask
 
   // ---------------------------------------------------------------------
+  // A target that reaches the fe side after its sample: the core clock
+  // stops before the look-ahead finds the second and runs again well past it
+  // ---------------------------------------------------------------------
+  task automatic test_pps_late;
+    longint n_set, n_pps;
+    integer reports_before;
+
+    power_on();
+    open_time_log();
+    u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    u_axil.write(REG_IRQ_ENABLE, IRQ_PPS_BIT);
+    u_axil.write(REG_PPS_WIDTH, PPS_WIDTH_TEST);
+    log_time($sformatf("width %0d %0d", PPS_WIDTH_TEST, u_l1.count));
+    u_axil.write(REG_TIME_CTRL, 32'h2);
+    log_time($sformatf("pps_en 1 %0d", u_l1.count));
+    set_near_second(3000, 12000, 32'sd0, 32'd0, n_set, n_pps);
+    wait_count(n_set + 100);
+    wait_change_done();
+    wait_count(n_set + 2000);
+    log_time($sformatf("late %0d %0d", n_pps - 100, n_pps + 1000));
+    reports_before = pps_reports;
+    clk_hold = 1'b1;
+    while (u_l1.count < n_pps + 2500) @(posedge fe_clk);
+    clk_hold = 1'b0;
+    run_to(u_l1.count + 6000);
+    if (pps_reports != reports_before + 1) fail($sformatf("%0d reports of a late second", pps_reports - reports_before));
+    u_axil.read_check(REG_TIME_STATUS, 32'h20, 32'h20);
+    u_axil.write(REG_TIME_STATUS, 32'h20);
+    u_axil.read_check(REG_TIME_STATUS, 32'h0, 32'h20);
+    close_time_log();
+    finish();
+  endtask
+
+  // ---------------------------------------------------------------------
   // A reset of either domain while the fe side waits for a PPS target
   // ---------------------------------------------------------------------
   task automatic test_pps_resets;

@@ -252,6 +252,18 @@ top_pps_resets_l1l5_TOP := tb_top
 top_pps_resets_l1l5_ARGS := +test=pps_resets +reset_sync_edges=2 +max_cycles=3000000
 top_pps_resets_l1l5_SEED := 72
 
+TESTS += top_pps_late_l1
+top_pps_late_l1_FILES := dv/tb/files_l1.f
+top_pps_late_l1_TOP := tb_top
+top_pps_late_l1_ARGS := +test=pps_late +reset_sync_edges=2 +max_cycles=3000000
+top_pps_late_l1_SEED := 75
+
+TESTS += top_pps_late_l1l5
+top_pps_late_l1l5_FILES := dv/tb/files_l1l5.f
+top_pps_late_l1l5_TOP := tb_top
+top_pps_late_l1l5_ARGS := +test=pps_late +reset_sync_edges=2 +max_cycles=3000000
+top_pps_late_l1l5_SEED := 76
+
 TESTS += top_events_l1
 top_events_l1_FILES := dv/tb/files_l1.f
 top_events_l1_TOP := tb_top

@@ -35,6 +35,7 @@ class Era:
         self.events = []
         self.tags = []
         self.snapshots = []
+        self.late = []
         self.pins = []
         self.reports = []
         self.end = 0
@@ -124,6 +125,8 @@ def read_log(path):
                     era.reports.append(tuple(int(value) for value in values[:6]))
                 elif kind == "event":
                     era.events.append((int(values[0]), values[1]))
+                elif kind == "late":
+                    era.late.append((int(values[0]), int(values[1])))
                 elif kind == "time":
                     era.snapshots.append(tuple(int(value) for value in values[:4]))
                 elif kind == "tag":
@@ -164,7 +167,10 @@ def check_era(era, margin):
             cases.append(f"{prefix} second {second}: pin expected at count {count}, no rise seen")
             continue
         seen, high = pins.pop(0)
-        if seen != count:
+        late = any(first <= count <= last for first, last in era.late)
+        if late and seen <= count:
+            cases.append(f"{prefix} second {second}: late pin expected after count {count}, rose at {seen}")
+        elif not late and seen != count:
             cases.append(f"{prefix} second {second}: pin expected at count {count}, rose at {seen}")
         elif high >= 0 and high != width:
             cases.append(f"{prefix} second {second}: pin high for {high} fe_clk cycles, expected {width}")
@@ -186,9 +192,10 @@ def check_era(era, margin):
         seen = reports.pop(0)
         seen_second, seen_count, samples, frac, seen_skipped, flags = seen
         seen_residual = samples * ONE + frac
-        if (seen_second, seen_count, seen_skipped, flags & 1) != (second, count, skipped, 0):
+        late = int(any(first <= count <= last for first, last in era.late))
+        if (seen_second, seen_count, seen_skipped, flags & 1) != (second, count, skipped, late):
             cases.append(f"{prefix}: report second {seen_second} count {seen_count} skipped {seen_skipped} "
-                         f"late {flags & 1}, expected second {second} count {count} skipped {skipped} late 0")
+                         f"late {flags & 1}, expected second {second} count {count} skipped {skipped} late {late}")
         if abs(seen_residual - residual) > RESIDUAL_TOLERANCE:
             # T at the reported count minus the design's own T(N) - K shows a time offset as one number
             offset = era.time_at(seen_count) - seen_second * SECOND - seen_residual if seen_count >= 0 else None
