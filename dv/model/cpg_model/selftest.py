@@ -188,6 +188,10 @@ def main():
     if errors:
         failures += 1
         print("loop examples: " + "; ".join(errors))
+    errors = check_stats_windows()
+    if errors:
+        failures += 1
+        print("statistics windows: " + "; ".join(errors))
     worst = max(check_closed_form(seed) for seed in range(8))
     print(f"prediction integration over 1 s: worst error {worst:.2e} cycle")
     if worst > 0.01:
@@ -222,3 +226,37 @@ def check_lane_case(name):
             break
     return errors
 
+
+
+def check_stats_windows():
+    """Statistics windows against a sample-by-sample sum, with gaps and a file end inside a window."""
+    from .stats import window
+
+    rng = np.random.default_rng(5)
+    words = rng.integers(0, 512, 20000).astype(np.int64)
+    errors = []
+    for start, log2, gaps in ((0, 12, ()), (8192, 12, ((9000, 9100),)), (16384, 13, ((16384, 16390),))):
+        present = missing = sum_i = sum_q = sum_ii = sum_qq = sum_iq = 0
+        hist_i = [0] * 16
+        hist_q = [0] * 16
+        for count in range(start, start + (1 << log2)):
+            word = int(words[count]) if count < len(words) else 0
+            if not word >> 8 & 1 or any(first <= count <= last for first, last in gaps):
+                missing += 1
+                continue
+            code_i = (word >> 4 & 15) - (16 if word >> 7 & 1 else 0)
+            code_q = (word & 15) - (16 if word >> 3 & 1 else 0)
+            present += 1
+            sum_i += 2 * code_i + 1
+            sum_q += 2 * code_q + 1
+            sum_ii += (2 * code_i + 1) ** 2
+            sum_qq += (2 * code_q + 1) ** 2
+            sum_iq += (2 * code_i + 1) * (2 * code_q + 1)
+            hist_i[code_i + 8] += 1
+            hist_q[code_q + 8] += 1
+        mask = 0xFFFFFFFF
+        literal = [start & mask, start >> 32, present, missing, sum_i & mask, sum_q & mask, sum_ii, sum_qq,
+                   sum_iq & mask, (sum_iq >> 32) & mask] + hist_i + hist_q
+        if window(words, start, log2, gaps) != literal:
+            errors.append(f"window at {start} differs from the literal sums")
+    return errors
