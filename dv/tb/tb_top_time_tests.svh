@@ -481,7 +481,10 @@ endtask
 task automatic read_tags(input integer expected_ready, input integer overflow);
   logic [31:0] status, lo, hi, second, frac, samples, flags;
   u_axil.read(REG_EVENT_STATUS, status);
-  if (overflow < 0) overflow = status[8];
+  if (overflow < 0) begin
+    $display("%t EVENT_STATUS %h where the overflow bit is left open", $realtime, status);
+    overflow = status[8];
+  end
   if (status[3:0] != expected_ready || status[8] != overflow[0])
     fail($sformatf(
          "EVENT_STATUS %h, expected %0d ready, overflow %0d", status, expected_ready, overflow));
