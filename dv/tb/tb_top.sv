@@ -1106,6 +1106,7 @@ module tb_top;
   endtask
 
   `include "tb_top_bias_tests.svh"
+  `include "tb_top_time_tests.svh"
 
   // ---------------------------------------------------------------------
   // Dispatch
@@ -1131,6 +1132,14 @@ module tb_top;
       "search_l1": test_search("l1");
       "search_l5": test_search("l5");
       "handover": test_handover();
+      "pps": test_pps();
+      "pps_steer": test_pps_steer();
+      "pps_resets": test_pps_resets();
+      "pps_late": test_pps_late();
+      "events": test_events();
+      "events_second": test_events_second();
+      "stats": test_stats();
+      "stats_track": test_stats_track();
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);
