@@ -89,8 +89,8 @@ Every test runs in both builds on a fixed seed. The names below are the
    * - ``top_smoke``
      - Reads ``ID``, ``VERSION`` and ``CONFIG``, writes and reads ``SCRATCH``,
        writes read-only registers and a partial strobe, accesses unmapped
-       addresses in every gap of the map (global offsets, ``0x0A00``,
-       ``0x8000`` and above, ring-table word 7, ring ids the build does not
+       addresses in every gap of the map (global offsets, ``0x8000`` and
+       above, ring-table word 7, ring ids the build does not
        have), the interrupt registers, and every ring-table write rule on an
        output ring and an input ring.
      - SLVERR with ``RDATA = 0`` for each unmapped range; a read and a write in
@@ -161,6 +161,57 @@ Every test runs in both builds on a fixed seed. The names below are the
        20 epochs, under 0.01 chip, and every record bit for bit. The narrow DLL
        keeps the tracking noise (about 0.006 chip at 1 Hz on L5, correlated over
        hundreds of milliseconds) from posing as a bias.
+   * - ``top_pps``
+     - Sets receiver time close to a second and runs PPS on fast, slow and
+       nominal rate words, with a programmed width, width 0, ``PPS_EN``
+       cleared, a 2.5-s forward step and a second due while the pin is high.
+       The model of receiver time computes every pulse count and residual.
+     - Pin edge on the count of the model, residual equal to the model (within
+       2^-16 sample); one firing and the skipped count for a step over a
+       second; a report without a new rise while the pin is high; PPS
+       interrupt within 200 cycles of the pin and cleared by W1C.
+   * - ``top_pps_steer``
+     - Steps of +200 and -200 samples, with rate changes, taking effect at
+       ``N_pps - 1``, ``N_pps`` and ``N_pps + 1``.
+     - A PPS request within one sample of a steering step (a corner case of
+       the requirements): a forward step that crosses the second fires at the
+       step count, a backward step delays the pulse, and a second never fires
+       twice.
+   * - ``top_pps_resets``
+     - A core reset and an fe reset while the fe side holds a PPS target.
+     - No pulse from the cancelled target, PPS registers at their reset
+       values, the time break reported.
+   * - ``top_pps_late``
+     - Stops ``clk`` across the pulse count, so the target reaches the fe side
+       after its sample.
+     - The pin rises late, the report is flagged late and ``PPS_LATE`` is
+       cleared by W1C.
+   * - ``top_events``
+     - Pulses on ``event_in`` at random phases of ``fe_clk``, 2 to 12 edges
+       high and 2 to 400 low, bursts that fill the tag FIFO, events while
+       ``clk`` is stopped and during a reset of each domain.
+     - Each tag's count and time equal to the truth; eight tags kept and the
+       overflow flag set by a burst, cleared by W1C; EVENT interrupt, masked
+       and unmasked; no tag for an event during an fe reset, and no time for
+       tags before time is set again after either reset.
+   * - ``top_events_second``
+     - Events on both sides of a second boundary.
+     - Seconds and sub-second samples of each tag as the registers show them.
+   * - ``top_stats``
+     - Statistics windows of 2^12 and 2^13 samples on band samples with DC
+       offset, I/Q imbalance, clipped codes and runs of missing samples, with
+       hold, release, lost windows, control writes and resets of each domain.
+       The model of the windows works on the same band samples count by count.
+     - Every bank word equal to the model on every band of the build; refused
+       ``STATS_LOG2`` values, read-only and unmapped bank offsets and the L5
+       bank of the L1 build answer errors; lost counts equal the skipped
+       sequence numbers; FE_STATS within 40 counts of a window's end.
+   * - ``top_stats_track``
+     - Statistics while channel 0 tracks, with a FIFO overflow inside one
+       window.
+     - A FIFO overflow during tracking (a corner case of the requirements):
+       the window's missing count equals the gap, ``FE_GAP`` and
+       ``FE_DROPPED`` move together, and the records still match the model.
 
 The search and handover tests run in one build each, because their cost is in
 the search itself. The model command ``search`` writes the scenario, the
@@ -221,6 +272,67 @@ switch, a code epoch and a measurement epoch on one sample, a correction
 applied at block ``k + 2``, a stale correction from an earlier run and an
 invalid block. The model's README describes them and their files.
 
+Front-end statistics
+~~~~~~~~~~~~~~~~~~~~
+
+The fe unit testbench checks the statistics against a model of its own that
+accumulates every count as the specification says, on both testbench tops
+(L1/L5 and L1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``fe_stats_windows``
+     - Windows of 2^12 with random ``valid`` gaps, one spanning a FIFO
+       overflow, two of 2^14, k = 24 accepted and 11, 25 and 31 refused,
+       ``STATS_EN`` cleared keeping the banks, the bank map and the L5 bank of
+       the L1 build.
+   * - ``fe_stats_hold``
+     - Held banks losing three windows, L1 released alone, releases around
+       the ready edge.
+   * - ``fe_stats_resets``
+     - An fe reset and a core reset in mid-window (``FE_STATS_CTRL`` read in
+       the first cycle after the core reset) and a control write in
+       mid-window.
+   * - ``fe_stats_ctrl_edges``
+     - Reserved control bits; control writes one and two edges after a
+       window's last count (same and new k, bank free and held, and
+       ``STATS_EN`` cleared) keeping the finished window with its old number;
+       writes on a window's first and last count.
+   * - ``fe_stats_restart_ready``
+     - An fe reset after a window's last count, swept over 0 to 8 cycles, with
+       the sequence number and lost counters going on across it.
+   * - ``fe_stats_release_edges``
+     - Bits above the bands, and the L5 bit in the L1 build, read 0 and are
+       ignored; a release one edge before, on and after the ready edge.
+   * - ``fe_stats_held_read``
+     - Every word of a held bank read on the ready edge of a lost window.
+
+The bound checker asserts that a held bank never changes, that present and
+missing add up to 2^k at every copy, that sequence numbers rise by one and
+that ``FE_STATS`` pulses once per edge with a copy. Its cover points are a
+release on the ready edge and a lost window.
+
+Acquisition against the floating-point detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The acquisition unit testbench feeds ``cpg_acq`` with band samples and
+compares each record with the bit-exact model, and its statistic with a
+floating-point detector that starts from the same 4-bit band samples at
+40.92 Msps (exact wipe-off, decimation, correlation, dechirp, transform and
+accumulation in double precision). Its README lists every case and figure.
+The CI cases sweep rate, Doppler and code delay on the grid and midway for L1
+C/A, L1 BOC(1,1) and L5, with one full 128-ms block, and two cases start a
+search just after a code epoch (the slot's code borrowed from the previous
+period, the secondary index wrapped back, a data transition inside the
+search). ``acq_drift_l5`` feeds ``cpg_acqpost`` alone with the model's
+partial sums for 64 blocks of N = 8 with a bin at 400 Hz, a drift of four
+hypotheses. ``make acq-sweep`` (48 points on the bit-exact model) and
+``make acq-drift-long`` (L1, N = 128, M = 64, 30 Hz/s) run outside CI.
+
 Code bias near zero Doppler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -271,10 +383,53 @@ that the test is known to catch a return of the old replica.
 The limit is 0.01 chip. The figures were measured with
 ``make test TESTS=bias_zero_doppler`` (the test prints every delay with
 ``--verbose``), which takes about two minutes. The hard-limited figures are
-0.5 - 1/16 sample, because the delay grid is 1/16 sample. The L5 mean of
-+0.004 chip is mostly the truncation of the edge weight to 32nds, which moves
-the replica's edge by half a weight step (1/64 sample, 0.0039 chip on L5 and
-0.0008 chip on L1).
+0.5 - 1/16 sample, because the delay grid is 1/16 sample. The edge weight is
+rounded to the nearest 32nd. On this grid every replica edge falls on a whole
+32nd of a sample, where rounding and truncation agree, so the L5 mean of
++0.004 chip is the noise of the seed, which every delay shares (seeds 12 and
+13 give -0.0020 and -0.0026 chip). ``bias_lane.py --shift`` moves every delay
+by a fraction of a step to reach edges off that grid. At a shift of 3/128
+sample on L5 the rounded weight gives a worst of 0.0031 chip, where a
+truncated one, rebuilt outside the project for this comparison, gave 0.0110.
+
+``make test-bias-lane`` (outside CI, about 4 minutes for L1 and 20 for L5)
+runs the same sweep and samples through the RTL lanes in the correlator's
+unit testbench, all 16 delays in one sample stream with the channels
+restarted at each delay. Every dump is bit for bit with the model, and the
+zero crossings equal those of ``bias_zero_doppler``: worst 0.0018 chip (L1)
+and 0.0050 chip (L5).
+
+``top_bias_pull_l1`` and ``top_bias_pull_l1l5`` (``make test-bias``) start
+channel 0 (and channel 24) 0.1 chip ahead of the truth at zero Doppler, with
+the code 0.3 sample past a whole chip, at 70 dB-Hz and with a 40 Hz DLL. The
+error must fall under 0.005 chip before record 30 and its mean over the
+following records must stay under 0.01 chip. 70 dB-Hz is used because at
+40 dB-Hz the noise of a 30-ms mean is about 0.01 chip. Each run takes 21.5
+million core cycles (about 7 minutes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Channel
+     - Settled from record
+     - Code bias
+     - Spread
+   * - ``top_bias_pull_l1``
+     - 0 (L1)
+     - 16
+     - +0.00033 chip
+     - 0.00052 chip
+   * - ``top_bias_pull_l1l5``
+     - 0 (L1)
+     - 17
+     - +0.00020 chip
+     - 0.00064 chip
+   * - ``top_bias_pull_l1l5``
+     - 24 (L5)
+     - 9
+     - -0.00055 chip
+     - 0.00107 chip
 
 ``top_bias_zero_l1`` and ``top_bias_zero_l1l5`` repeat the 200-ms code-bias
 run of ``top_bias`` on the ``bias_zero`` scenario, with channel 0 (and channel
