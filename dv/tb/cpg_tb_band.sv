@@ -65,7 +65,7 @@ module cpg_tb_band (
     logic [8:0] word;
     if (!fe_rst_n) begin
       running <= 1'b1;
-      count = -first_edge;
+      count = -longint'(first_edge);
       if (file != 0) void'($fseek(file, 0, 0));
       valid    <= 1'b0;
       sample_i <= 4'h0;

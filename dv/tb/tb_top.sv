@@ -725,7 +725,7 @@ module tb_top;
                       input integer cycles);
     logic [31:0] value;
     longint      deadline;
-    deadline = core_cycles + cycles;
+    deadline = core_cycles + longint'(cycles);
     forever begin
       u_axil.read(addr, value);
       if ((value & mask) == (data & mask)) return;
@@ -1120,13 +1120,10 @@ module tb_top;
     case (test_name)
       "smoke":  test_smoke();
       "resets": test_resets();
-      "track_one": test_track("track_one");
-      "track_all": test_track("track_all");
-      "segment": test_track("segment");
-      "bias": test_track("bias");
-      "bias_zero": test_track("bias_zero");
-      "search_l1": test_search("l1");
-      "search_l5": test_search("l5");
+      // One call site per task, because Verilator copies a task's body into
+      // every call and the copies made its C++ build several times slower.
+      "track_one", "track_all", "segment", "bias", "bias_zero": test_track(test_name);
+      "search_l1", "search_l5": test_search(test_name.substr(7, 8));
       "handover": test_handover();
       default: begin
         $display("RESULT: FAIL");
