@@ -20,13 +20,29 @@ SIM_POPPY_ERRORS  = $(SIM_TEAM_ERRORS)
 # ZERODLY is off because testbench delays come from plusargs. The C++ is built
 # at -O0: on the time unit's testbench that took 46 s of CPU against 155 s at
 # the default -Os, and the run went from 4 s to 17 s, so short tests gain.
-SIM_VERILATOR_BUILD = verilator --binary --timing --assert --timescale 1ns/1ps \
-                      --x-assign unique --x-initial unique -Wno-ZERODLY -j 2 \
-                      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+VERILATOR_OPTS = --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
+                 --x-initial unique -Wno-ZERODLY
+VERILATOR_CXX  = -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+SIM_VERILATOR_BUILD = verilator $(VERILATOR_OPTS) -j 2 $(VERILATOR_CXX) \
                       {root}/lint/waivers.vlt -F {files} --top-module {top} \
                       -Mdir {build} -o sim
 SIM_VERILATOR_RUN     = {build}/sim +verilator+seed+{seed} +verilator+rand+reset+2 {args}
 SIM_VERILATOR_ERRORS  = ^%(Error|Fatal)
+
+# Coverage build: line and branch coverage and the counts of cover properties.
+# coverage.vlt leaves the testbench files uncounted, and files.f adds the
+# coverage-only cover points.
+SIM_VCOV_BUILD  = verilator $(VERILATOR_OPTS) --coverage-line --coverage-user -j 2 \
+                  $(VERILATOR_CXX) {root}/lint/waivers.vlt {root}/dv/coverage/coverage.vlt \
+                  -F {files} -F {root}/dv/coverage/files.f --top-module {top} \
+                  -Mdir {build} -o sim
+SIM_VCOV_RUN    = $(SIM_VERILATOR_RUN) +verilator+coverage+file+{dir}/coverage.dat
+SIM_VCOV_ERRORS = $(SIM_VERILATOR_ERRORS)
+
+# Coverage data: merge, lcov file and annotated sources
+COV_MERGE_CMD    = verilator_coverage --write {out} {inputs}
+COV_INFO_CMD     = verilator_coverage --write-info {out} {input}
+COV_ANNOTATE_CMD = verilator_coverage --annotate {dir} --annotate-min 1 {input}
 
 # Lint
 CHECK_VERILATOR_CMD  = verilator --lint-only -Wall {root}/lint/waivers.vlt -F {files} \
@@ -43,11 +59,13 @@ CHECK_ELAB_FAIL = ^ERROR:
 export SIM_TEAM_RUN SIM_TEAM_REFUSED SIM_TEAM_ERRORS
 export SIM_POPPY_RUN SIM_POPPY_REFUSED SIM_POPPY_ERRORS
 export SIM_VERILATOR_BUILD SIM_VERILATOR_RUN SIM_VERILATOR_ERRORS
+export SIM_VCOV_BUILD SIM_VCOV_RUN SIM_VCOV_ERRORS
+export COV_MERGE_CMD COV_INFO_CMD COV_ANNOTATE_CMD
 export CHECK_VERILATOR_CMD CHECK_VERILATOR_FAIL CHECK_SLANG_CMD CHECK_SLANG_FAIL
 export CHECK_ELAB_CMD CHECK_ELAB_FAIL
 
 # Tools the flow needs on PATH
-FLOW_TOOLS = poppy gatesyn verilator slang eqy
+FLOW_TOOLS = poppy gatesyn verilator verilator_coverage slang eqy
 
 VERSION_CMDS = poppy --version; gatesyn --version | head -1; laypnr -version | head -1; \
                eqcheck --version | head -1; verilator --version; slang --version
