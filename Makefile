@@ -17,6 +17,8 @@ BUILDS ?= cpg_top_l1:rtl/cpg_l1.f cpg_top_l1l5:rtl/cpg_l1l5.f
 # Run folders; give each person working in one tree a folder of their own
 TEST_OUT     ?= build/test
 MUTANT_OUT   ?= build/mutants
+COVERAGE_OUT ?= build/coverage
+COVERAGE_TESTS ?= dv/coverage/tests.list
 
 CI_STEPS     := lint test elab mutants
 MANIFEST     := $(TEST_OUT)/manifest.tsv
@@ -32,7 +34,7 @@ endef
 test_row = $(strip $(1))$(tab)$(strip $($(1)_FILES))$(tab)$(strip $($(1)_TOP))$(tab)$(strip \
   $($(1)_ARGS))$(tab)$(strip $($(1)_SEED))$(tab)$(strip $($(1)_TIMEOUT))$(tab)$(strip $($(1)_SIM))
 
-.PHONY: manifest test lint elab mutants ci sim-speed tool-versions check-tools
+.PHONY: manifest test lint elab mutants coverage ci sim-speed tool-versions check-tools
 
 manifest:
 	$(shell mkdir -p $(dir $(MANIFEST)))$(file >$(MANIFEST),$(foreach t,$(TESTS),$(call test_row,$(t))$(newline)))
@@ -52,6 +54,13 @@ elab:
 mutants: manifest
 	@$(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) --manifest $(MANIFEST) \
 	  run --units-file $(MUTANT_UNITS) --out $(MUTANT_OUT) --jobs $(JOBS)
+
+# Line and branch coverage of the RTL and the cover points, from the tests in
+# dv/coverage/tests.list built with coverage
+coverage: manifest
+	@$(PYTHON) scripts/coverage.py --manifest $(MANIFEST) --tests $(COVERAGE_TESTS) \
+	  --exclude dv/coverage/exclude.list --misses dv/coverage/misses.list \
+	  --points dv/coverage/points.list --out $(COVERAGE_OUT) --jobs $(JOBS)
 
 # Each step prints its own summary; a failed step stops the rest
 ci:

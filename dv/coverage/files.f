@@ -1,0 +1,6 @@
++incdir+../../rtl
+cpg_chan_ff_cov.sv
+cpg_core_cov.sv
+cpg_corr_cov.sv
+cpg_loop_cov.sv
+cpg_time_cov.sv
