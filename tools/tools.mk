@@ -31,9 +31,13 @@ SIM_VERILATOR_ERRORS  = ^%(Error|Fatal)
 
 # Coverage build: line and branch coverage and the counts of cover properties.
 # coverage.vlt leaves the testbench files uncounted, and files.f adds the
-# coverage-only cover points.
+# coverage-only cover points. The top-level runs spend their time in the RTL,
+# which -O0 made several times slower, so the model is built at -O1 apart
+# from its first file (see verilated_opt.mk).
+VERILATOR_COV_CXX = -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+                    -f {root}/tools/verilated_opt.mk"
 SIM_VCOV_BUILD  = verilator $(VERILATOR_OPTS) --coverage-line --coverage-user -j 2 \
-                  $(VERILATOR_CXX) {root}/lint/waivers.vlt {root}/dv/coverage/coverage.vlt \
+                  $(VERILATOR_COV_CXX) {root}/lint/waivers.vlt {root}/dv/coverage/coverage.vlt \
                   -F {files} -F {root}/dv/coverage/files.f --top-module {top} \
                   -Mdir {build} -o sim
 SIM_VCOV_RUN    = $(SIM_VERILATOR_RUN) +verilator+coverage+file+{dir}/coverage.dat
