@@ -24,9 +24,12 @@ module lib_ram_agent #(
   reg   [ADDR_W-1:0] rd_addr;
   wire  [ WIDTH-1:0] rd_data;
 
-  // Reference array; X marks a word never written
+  // Reference array. Words never written are marked in written rather than by
+  // X, because a two-state simulator turns the X into a random value.
   logic [ WIDTH-1:0] model                                   [DEPTH];
+  bit                written                                 [DEPTH];
   logic [ WIDTH-1:0] expected_read;
+  bit                expected_known;
   wire  [ WIDTH-1:0] read_word = TWO_PORTS ? rd_data : rdata;
 
   generate
@@ -74,7 +77,11 @@ module lib_ram_agent #(
     reads = 0;
     collisions = 0;
     expected_read = 'x;
-    for (int i = 0; i < DEPTH; i++) model[i] = 'x;
+    expected_known = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      model[i]   = 'x;
+      written[i] = 1'b0;
+    end
     en = 1'b0;
     we = 1'b0;
     addr = '0;
@@ -88,22 +95,28 @@ module lib_ram_agent #(
 
   always @(posedge clk) begin
     // The read register holds between reads, so it is checked every cycle
-    if (!$isunknown(expected_read) && read_word !== expected_read) begin
+    if (expected_known && read_word !== expected_read) begin
       fail($sformatf("read %h, expected %h", read_word, expected_read));
     end
 
     if (TWO_PORTS) begin
       if (rd_en) begin
         expected_read = model[rd_addr];
+        expected_known = written[rd_addr];
         reads = reads + 1;
         if (wr_en && wr_addr == rd_addr) collisions = collisions + 1;
       end
-      if (wr_en) model[wr_addr] = wr_data;
+      if (wr_en) begin
+        model[wr_addr]   = wr_data;
+        written[wr_addr] = 1'b1;
+      end
     end else if (en) begin
       if (we) begin
-        model[addr] = wdata;
+        model[addr]   = wdata;
+        written[addr] = 1'b1;
       end else begin
         expected_read = model[addr];
+        expected_known = written[addr];
         reads = reads + 1;
       end
     end

@@ -65,3 +65,9 @@ TESTS += lib_sync
 lib_sync_FILES := dv/unit/lib/files.f
 lib_sync_TOP := tb_lib_sync
 lib_sync_SEED := 1
+
+TESTS += lib_ram_verilator
+lib_ram_verilator_FILES := dv/unit/lib/files.f
+lib_ram_verilator_TOP := tb_lib_ram
+lib_ram_verilator_SEED := 2
+lib_ram_verilator_SIM := verilator
