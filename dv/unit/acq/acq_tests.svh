@@ -2,7 +2,7 @@
 
 int errors = 0;
 bit check_statistic = 1'b1;
-int irq_count[20];
+int irq_count[20] = '{default: 0};
 longint cycle_limit = CYCLE_LIMIT_DEFAULT;
 string test_name = "case";
 
