@@ -167,13 +167,18 @@ def percent(hit, total):
 
 
 def start_order(tests):
-    """Round-robin over testbenches, top level first, so that builds overlap
-    instead of waiting for each other's shared build."""
+    """First test of every testbench, so that the builds overlap instead of
+    waiting for each other, then the other top-level tests, which are the
+    long ones, then the rest round-robin."""
     groups = {}
     for test in tests:
         groups.setdefault((test.files, test.top), []).append(test)
     queues = sorted(groups.values(), key=lambda g: g[0].files not in BUILD_LISTS)
-    order = []
+    order = [queue.pop(0) for queue in queues]
+    for queue in queues:
+        if queue and queue[0].files in BUILD_LISTS:
+            order.extend(queue)
+            queue.clear()
     while any(queues):
         for queue in queues:
             if queue:
@@ -254,6 +259,12 @@ def main():
             print("%-6s %-36s %7.1f s  %s" % (word, result.test.name, result.seconds, result.reason))
             if not result.passed:
                 failures.append("test %s failed: %s" % (result.test.name, result.reason))
+    else:
+        for test in chosen:
+            path = os.path.join(test_out, test.name, "result.txt")
+            outcome = open(path).read().strip() if os.path.exists(path) else "not run"
+            if outcome != "PASS":
+                failures.append("test %s: %s" % (test.name, outcome))
 
     # Data of every test
     data = {}
@@ -267,7 +278,8 @@ def main():
         except Problem as error:
             failures.append(str(error))
 
-    report = []
+    report = ["make coverage: line and branch coverage of rtl/ from %d tests of %s, target %.0f %%" % (
+        len(chosen), options.tests, TARGET)]
     log = open(os.path.join(options.out, "tools.log"), "w")
     for build in BUILDS:
         tops = [t for t in chosen if BUILD_LISTS.get(t.files) == build]
