@@ -179,8 +179,8 @@ test-bias:
 	$(shell mkdir -p build/test)$(file >build/test/bias.tsv,$(foreach t,$(BIAS_TESTS),$(call test_row,$(t))$(newline)))
 	@$(PYTHON) scripts/run_tests.py --manifest build/test/bias.tsv --jobs $(JOBS) --out build/test
 
-# The Verilator build of the whole design takes longer than CI allows, so the
-# top level runs under Verilator through its own target.
+# The top level runs under Verilator through its own target, make
+# test-verilator. Each of its two builds takes about two minutes.
 VERILATOR_TESTS := top_smoke_l1_verilator top_smoke_l1l5_verilator
 top_smoke_l1_verilator_FILES := dv/tb/files_l1.f
 top_smoke_l1_verilator_TOP := tb_top
