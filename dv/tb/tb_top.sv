@@ -1120,8 +1120,8 @@ module tb_top;
     case (test_name)
       "smoke":  test_smoke();
       "resets": test_resets();
-      // One call site per task, because Verilator copies a task's body into
-      // every call and the copies made its C++ build several times slower.
+      // One call per task. Verilator copies a task's body into every call, and
+      // five calls of test_track made its largest C++ file 2.6 times larger.
       "track_one", "track_all", "segment", "bias", "bias_zero": test_track(test_name);
       "search_l1", "search_l5": test_search(test_name.substr(7, 8));
       "handover": test_handover();
