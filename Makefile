@@ -19,6 +19,7 @@ TEST_OUT     ?= build/test
 MUTANT_OUT   ?= build/mutants
 COVERAGE_OUT ?= build/coverage
 COVERAGE_TESTS ?= dv/coverage/tests.list
+COVERAGE_ARGS  ?=
 
 CI_STEPS     := lint test elab mutants
 MANIFEST     := $(TEST_OUT)/manifest.tsv
@@ -60,7 +61,7 @@ mutants: manifest
 coverage: manifest
 	@$(PYTHON) scripts/coverage.py --manifest $(MANIFEST) --tests $(COVERAGE_TESTS) \
 	  --exclude dv/coverage/exclude.list --misses dv/coverage/misses.list \
-	  --points dv/coverage/points.list --out $(COVERAGE_OUT) --jobs $(JOBS)
+	  --points dv/coverage/points.list --out $(COVERAGE_OUT) --jobs $(JOBS) $(COVERAGE_ARGS)
 
 # Each step prints its own summary; a failed step stops the rest
 ci:
