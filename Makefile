@@ -17,8 +17,11 @@ BUILDS ?= cpg_top_l1:rtl/cpg_l1.f cpg_top_l1l5:rtl/cpg_l1l5.f
 # Run folders; give each person working in one tree a folder of their own
 TEST_OUT     ?= build/test
 MUTANT_OUT   ?= build/mutants
+COVERAGE_OUT ?= build/coverage
+COVERAGE_TESTS ?= dv/coverage/tests.list
+COVERAGE_ARGS  ?=
 
-CI_STEPS     := lint test elab mutants
+CI_STEPS     := lint test elab coverage formal mutants
 MANIFEST     := $(TEST_OUT)/manifest.tsv
 MUTANT_TABLE ?= dv/mutants.tsv
 MUTANT_UNITS ?= dv/mutants_units.list
@@ -32,7 +35,7 @@ endef
 test_row = $(strip $(1))$(tab)$(strip $($(1)_FILES))$(tab)$(strip $($(1)_TOP))$(tab)$(strip \
   $($(1)_ARGS))$(tab)$(strip $($(1)_SEED))$(tab)$(strip $($(1)_TIMEOUT))$(tab)$(strip $($(1)_SIM))
 
-.PHONY: manifest test lint elab mutants formal ci sim-speed tool-versions check-tools
+.PHONY: manifest test lint elab mutants coverage formal ci sim-speed tool-versions check-tools
 
 manifest:
 	$(shell mkdir -p $(dir $(MANIFEST)))$(file >$(MANIFEST),$(foreach t,$(TESTS),$(call test_row,$(t))$(newline)))
@@ -60,6 +63,13 @@ FORMAL_TIMEOUT ?= 300
 formal:
 	@$(PYTHON) scripts/run_formal.py --list dv/formal/proofs.list --out build/formal \
 	  --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+
+# Line and branch coverage of the RTL and the cover points, from the tests in
+# dv/coverage/tests.list built with coverage
+coverage: manifest
+	@$(PYTHON) scripts/coverage.py --manifest $(MANIFEST) --tests $(COVERAGE_TESTS) \
+	  --exclude dv/coverage/exclude.list --misses dv/coverage/misses.list \
+	  --points dv/coverage/points.list --out $(COVERAGE_OUT) --jobs $(JOBS) $(COVERAGE_ARGS)
 
 # Each step prints its own summary; a failed step stops the rest
 ci:

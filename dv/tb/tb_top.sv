@@ -725,7 +725,7 @@ module tb_top;
                       input integer cycles);
     logic [31:0] value;
     longint      deadline;
-    deadline = core_cycles + cycles;
+    deadline = core_cycles + longint'(cycles);
     forever begin
       u_axil.read(addr, value);
       if ((value & mask) == (data & mask)) return;
@@ -1123,14 +1123,11 @@ module tb_top;
     case (test_name)
       "smoke":  test_smoke();
       "resets": test_resets();
-      "track_one": test_track("track_one");
-      "track_all": test_track("track_all");
-      "segment": test_track("segment");
-      "bias": test_track("bias");
-      "bias_zero": test_track("bias_zero");
+      // One call per task. Verilator copies a task's body into every call, and
+      // five calls of test_track made its largest C++ file 2.6 times larger.
+      "track_one", "track_all", "segment", "bias", "bias_zero": test_track(test_name);
+      "search_l1", "search_l5": test_search(test_name.substr(7, 8));
       "bias_pull": test_bias_pull();
-      "search_l1": test_search("l1");
-      "search_l5": test_search("l5");
       "handover": test_handover();
       "pps": test_pps();
       "pps_steer": test_pps_steer();
