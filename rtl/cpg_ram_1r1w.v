@@ -1,4 +1,7 @@
 // Two-port RAM wrapper, one read and one write port
+// An array above FLOP_BITS is tiled from the platform's register-file macros
+// when CPG_RAM_MACROS is defined, as synthesis does, and is built from flops
+// otherwise. Both give the read data one cycle after the read.
 module cpg_ram_1r1w #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
@@ -13,19 +16,46 @@ module cpg_ram_1r1w #(
     output [ WIDTH-1:0] rd_data
 );
 
-  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
-  reg [WIDTH-1:0] rd_data_reg;
+`ifdef CPG_RAM_MACROS
+  localparam FLOP_BITS = 4096;
+  localparam USE_MACROS = (WIDTH * DEPTH > FLOP_BITS);
+`else
+  localparam USE_MACROS = 0;
+`endif
 
-  // Read before write on a shared address
-  always @(posedge clk) begin
-    if (wr_en) begin
-      mem_reg[wr_addr] <= wr_data;
-    end
-    if (rd_en) begin
-      rd_data_reg <= mem_reg[rd_addr];
-    end
-  end
+  generate
+    if (USE_MACROS) begin : g_macros
+`ifdef CPG_RAM_MACROS
+      cpg_ram_1r1w_tiles #(
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_tiles (
+          .clk    (clk),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(rd_data)
+      );
+`endif
+    end else begin : g_flops
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_reg;
 
-  assign rd_data = rd_data_reg;
+      // Read before write on a shared address
+      always @(posedge clk) begin
+        if (wr_en) begin
+          mem_reg[wr_addr] <= wr_data;
+        end
+        if (rd_en) begin
+          rd_data_reg <= mem_reg[rd_addr];
+        end
+      end
+
+      assign rd_data = rd_data_reg;
+    end
+  endgenerate
 
 endmodule

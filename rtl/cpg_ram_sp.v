@@ -1,4 +1,7 @@
 // Single-port RAM wrapper
+// An array above FLOP_BITS is tiled from the platform's macros when
+// CPG_RAM_MACROS is defined, as synthesis does, and is built from flops
+// otherwise. Both give the read data one cycle after the read.
 module cpg_ram_sp #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
@@ -12,20 +15,46 @@ module cpg_ram_sp #(
     output [ WIDTH-1:0] rdata
 );
 
-  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
-  reg [WIDTH-1:0] rdata_reg;
+`ifdef CPG_RAM_MACROS
+  localparam FLOP_BITS = 4096;
+  localparam USE_MACROS = (WIDTH * DEPTH > FLOP_BITS);
+`else
+  localparam USE_MACROS = 0;
+`endif
 
-  // A write leaves the read register alone, as the macros do
-  always @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem_reg[addr] <= wdata;
-      end else begin
-        rdata_reg <= mem_reg[addr];
+  generate
+    if (USE_MACROS) begin : g_macros
+`ifdef CPG_RAM_MACROS
+      cpg_ram_sp_tiles #(
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_tiles (
+          .clk  (clk),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wdata),
+          .rdata(rdata)
+      );
+`endif
+    end else begin : g_flops
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      // A write leaves the read register alone, as the macros do
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem_reg[addr] <= wdata;
+          end else begin
+            rdata_reg <= mem_reg[addr];
+          end
+        end
       end
-    end
-  end
 
-  assign rdata = rdata_reg;
+      assign rdata = rdata_reg;
+    end
+  endgenerate
 
 endmodule

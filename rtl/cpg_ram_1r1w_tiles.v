@@ -1,0 +1,205 @@
+// Two-port RAM tiled from the platform's register-file macros
+// The macros have a bit write mask, so a narrow array packs several words
+// (lanes) into one macro word and writes only its own lane. The macro size
+// and packing are picked by the same cost as the one-port tiles. Rows of
+// macros split the depth and columns split the width. A read and a write of
+// one address in one cycle return the old word, as the flop array does.
+module cpg_ram_1r1w_tiles #(
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 256,
+    parameter ADDR_W = 8
+) (
+    input               clk,
+    input               wr_en,
+    input  [ADDR_W-1:0] wr_addr,
+    input  [ WIDTH-1:0] wr_data,
+    input               rd_en,
+    input  [ADDR_W-1:0] rd_addr,
+    output [ WIDTH-1:0] rd_data
+);
+
+  // Macro table, areas in 0.01 um2
+  localparam KINDS = 3;
+  localparam HALO_UM = 2;
+  localparam FIXED_COST = 100000;
+
+  function integer macro_depth(input integer kind);
+    case (kind)
+      0: macro_depth = 32;
+      1: macro_depth = 64;
+      default: macro_depth = 128;
+    endcase
+  endfunction
+
+  function integer macro_width(input integer kind);
+    case (kind)
+      0: macro_width = 46;
+      default: macro_width = 64;
+    endcase
+  endfunction
+
+  // Outline in nm, from the platform's LEF
+  function integer macro_x_nm(input integer kind);
+    case (kind)
+      0: macro_x_nm = 6080;
+      default: macro_x_nm = 8360;
+    endcase
+  endfunction
+
+  function integer macro_y_nm(input integer kind);
+    case (kind)
+      0: macro_y_nm = 16800;
+      1: macro_y_nm = 28000;
+      default: macro_y_nm = 33600;
+    endcase
+  endfunction
+
+  function integer ceil_div(input integer numerator, input integer denominator);
+    ceil_div = (numerator + denominator - 1) / denominator;
+  endfunction
+
+  // Words per macro word, a power of 2
+  function integer pick_lanes(input integer kind, input integer width);
+    begin
+      pick_lanes = 1;
+      while (2 * pick_lanes * width <= macro_width(
+          kind
+      )) begin
+        pick_lanes = 2 * pick_lanes;
+      end
+    end
+  endfunction
+
+  function integer tile_cost(input integer kind, input integer width, input integer depth);
+    integer footprint;
+    integer lanes;
+    begin
+      footprint = ((macro_x_nm(kind) + 2000 * HALO_UM) / 100) *
+          ((macro_y_nm(kind) + 2000 * HALO_UM) / 100);
+      lanes = pick_lanes(kind, width);
+      tile_cost = ceil_div(ceil_div(depth, lanes), macro_depth(kind)) *
+          ceil_div(lanes * width, macro_width(kind)) * (footprint + FIXED_COST);
+    end
+  endfunction
+
+  function integer pick_kind(input integer width, input integer depth);
+    integer kind;
+    begin
+      pick_kind = 0;
+      for (kind = 1; kind < KINDS; kind = kind + 1) begin
+        if (tile_cost(kind, width, depth) < tile_cost(pick_kind, width, depth)) begin
+          pick_kind = kind;
+        end
+      end
+    end
+  endfunction
+
+  // Tiling
+  localparam KIND = pick_kind(WIDTH, DEPTH);
+  localparam LANES = pick_lanes(KIND, WIDTH);
+  localparam LANE_W = $clog2(LANES);
+  localparam MACRO_DEPTH = macro_depth(KIND);
+  localparam MACRO_W = macro_width(KIND);
+  localparam MACRO_AW = $clog2(MACRO_DEPTH);
+  localparam ROWS = ceil_div(ceil_div(DEPTH, LANES), MACRO_DEPTH);
+  localparam COLS = ceil_div(LANES * WIDTH, MACRO_W);
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam LOW_W = LANE_W + MACRO_AW;
+  localparam WORD_AW = (ADDR_W > LOW_W + ROW_W) ? ADDR_W : LOW_W + ROW_W;
+  localparam LINE_W = COLS * MACRO_W;
+
+  wire [WORD_AW-1:0] wr_word;
+  wire [WORD_AW-1:0] rd_word;
+  wire [LINE_W-1:0] line_wdata;
+  wire [LINE_W-1:0] line_mask;
+  wire [MACRO_AW-1:0] wr_macro_addr;
+  wire [MACRO_AW-1:0] rd_macro_addr;
+  wire [WORD_AW-LOW_W-1:0] wr_row;
+  wire [WORD_AW-LOW_W-1:0] rd_row;
+  reg [WORD_AW-LOW_W-1:0] rd_row_reg;
+  wire [ROWS*LINE_W-1:0] macro_rdata;
+  wire [LINE_W-1:0] line_rdata;
+
+  generate
+    if (WORD_AW > ADDR_W) begin : g_addr_pad
+      assign wr_word = {{(WORD_AW - ADDR_W) {1'b0}}, wr_addr};
+      assign rd_word = {{(WORD_AW - ADDR_W) {1'b0}}, rd_addr};
+    end else begin : g_addr
+      assign wr_word = wr_addr;
+      assign rd_word = rd_addr;
+    end
+  endgenerate
+
+  assign wr_macro_addr = wr_word[LOW_W-1:LANE_W];
+  assign rd_macro_addr = rd_word[LOW_W-1:LANE_W];
+  assign wr_row = wr_word[WORD_AW-1:LOW_W];
+  assign rd_row = rd_word[WORD_AW-1:LOW_W];
+
+  // Row of the last read
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_row_reg <= rd_row;
+    end
+  end
+
+  // Lanes
+  genvar lane;
+  generate
+    if (LANES > 1) begin : g_lanes
+      wire [LANE_W-1:0] wr_lane = wr_word[LANE_W-1:0];
+      reg  [LANE_W-1:0] rd_lane_reg;
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_lane_reg <= rd_word[LANE_W-1:0];
+        end
+      end
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign line_wdata[lane*WIDTH+:WIDTH] = wr_data;
+        assign line_mask[lane*WIDTH+:WIDTH]  = {WIDTH{wr_lane == lane}};
+      end
+
+      assign rd_data = line_rdata[rd_lane_reg*WIDTH+:WIDTH];
+    end else begin : g_one_lane
+      assign line_wdata[WIDTH-1:0] = wr_data;
+      assign line_mask[WIDTH-1:0] = {WIDTH{1'b1}};
+      assign rd_data = line_rdata[WIDTH-1:0];
+    end
+
+    if (LINE_W > LANES * WIDTH) begin : g_line_pad
+      assign line_wdata[LINE_W-1:LANES*WIDTH] = {(LINE_W - LANES * WIDTH) {1'b0}};
+      assign line_mask[LINE_W-1:LANES*WIDTH]  = {(LINE_W - LANES * WIDTH) {1'b0}};
+    end
+  endgenerate
+
+  // Macros
+  genvar row_index;
+  genvar col_index;
+  generate
+    for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
+      wire row_wr_en = wr_en && (wr_row == row_index);
+      wire row_rd_en = rd_en && (rd_row == row_index);
+
+      for (col_index = 0; col_index < COLS; col_index = col_index + 1) begin : g_col
+        cpg_ram_1r1w_macro #(
+            .KIND  (KIND),
+            .WIDTH (MACRO_W),
+            .ADDR_W(MACRO_AW)
+        ) u_macro (
+            .clk    (clk),
+            .wr_en  (row_wr_en),
+            .wr_addr(wr_macro_addr),
+            .wr_data(line_wdata[col_index*MACRO_W+:MACRO_W]),
+            .wr_mask(line_mask[col_index*MACRO_W+:MACRO_W]),
+            .rd_en  (row_rd_en),
+            .rd_addr(rd_macro_addr),
+            .rd_data(macro_rdata[(row_index*COLS+col_index)*MACRO_W+:MACRO_W])
+        );
+      end
+    end
+  endgenerate
+
+  assign line_rdata = macro_rdata[rd_row_reg*LINE_W+:LINE_W];
+
+endmodule
