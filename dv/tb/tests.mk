@@ -212,3 +212,29 @@ top_bias_zero_l1l5_TOP := tb_top
 top_bias_zero_l1l5_ARGS := +test=bias_zero +reset_sync_edges=2 +bias +end_count=8300000 +max_cycles=80000000
 top_bias_zero_l1l5_SEED := 44
 top_bias_zero_l1l5_TIMEOUT := 36000
+
+# RAM macro path: the wrappers tiled from the platform's macro models
+
+TESTS += top_smoke_macros_l1
+top_smoke_macros_l1_FILES := dv/tb/files_macros_l1.f
+top_smoke_macros_l1_TOP := tb_top
+top_smoke_macros_l1_ARGS := +test=smoke +reset_sync_edges=2 +macro_models=134 --two-state=random:11 --two-state-module cpg_top_l1
+top_smoke_macros_l1_SEED := 1
+
+TESTS += top_smoke_macros_l1l5
+top_smoke_macros_l1l5_FILES := dv/tb/files_macros_l1l5.f
+top_smoke_macros_l1l5_TOP := tb_top
+top_smoke_macros_l1l5_ARGS := +test=smoke +reset_sync_edges=2 +macro_models=197 --two-state=random:12 --two-state-module cpg_top_l1l5
+top_smoke_macros_l1l5_SEED := 2
+
+TESTS += top_track_one_macros_l1
+top_track_one_macros_l1_FILES := dv/tb/files_macros_l1.f
+top_track_one_macros_l1_TOP := tb_top
+top_track_one_macros_l1_ARGS := +test=track_one +reset_sync_edges=2 +end_count=150000 +max_cycles=4000000 +macro_models=134
+top_track_one_macros_l1_SEED := 21
+
+TESTS += top_track_one_macros_l1l5
+top_track_one_macros_l1l5_FILES := dv/tb/files_macros_l1l5.f
+top_track_one_macros_l1l5_TOP := tb_top
+top_track_one_macros_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +end_count=150000 +max_cycles=4000000 +macro_models=197
+top_track_one_macros_l1l5_SEED := 22
