@@ -5,30 +5,41 @@ export DESIGN_NAME    ?= cpg_fe
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # Sources and constraints, found from this file's folder
-export VERILOG_FILES        = $(sort $(wildcard $(dir $(DESIGN_CONFIG))../rtl/cpg_*.v))
-export VERILOG_INCLUDE_DIRS = $(dir $(DESIGN_CONFIG))../rtl
-export SDC_FILE             = $(dir $(DESIGN_CONFIG))cpg.sdc
+SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
+export VERILOG_FILES        = $(sort $(wildcard $(SYN_DIR)/../rtl/cpg_*.v))
+export VERILOG_INCLUDE_DIRS = $(SYN_DIR)/../rtl
+export SDC_FILE             = $(SYN_DIR)/cpg.sdc
 
 # The netlist of our own synthesis run. A unit top sits in build/syn/units and
 # a build in build/syn/top.
-export SYNTH_NETLIST_FILES ?= $(abspath $(dir $(DESIGN_CONFIG))../build/syn/units/$(DESIGN_NAME)/netlist.v)
+export SYNTH_NETLIST_FILES ?= $(SYN_DIR)/../build/syn/units/$(DESIGN_NAME)/netlist.v
 
-# Arrays above 4,096 bits become fakeram macros, which are not mapped yet
-export SYNTH_MEMORY_MAX_BITS = 4096
-export MACRO_PLACE_HALO      = 2 2
-export GDS_ALLOW_EMPTY       = fake.*
+# RAM macros of the wrappers' tiles
+RAM_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_64x256 \
+             fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 
-# Slow corner for the flow, fast corner for hold
+# Macros keep 2 um of halo, as the platform's power grid for macros does
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for the flow, fast corner for hold. The macros have one
+# Liberty view, which serves both corners.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
-export PLACE_DENSITY    = 0.60
+export PLACE_DENSITY   ?= 0.60
 
-# The machine is shared, so the flow gets two threads
+# Sign-off of both corners after the final report
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
+
+# The machine is shared, so the flow gets at most three threads
 export NUM_CORES ?= 2

@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""One line per laid-out unit, from the flow's reports; fails on anything missing."""
+
+import argparse
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+NUMBER = r"(-?[0-9.]+(?:e[-+]?[0-9]+)?)"
+
+
+class Missing(Exception):
+    pass
+
+
+def read(path):
+    if not os.path.isfile(path):
+        raise Missing("%s is missing" % path)
+    with open(path, errors="replace") as handle:
+        return handle.read()
+
+
+def figure(pattern, text, where):
+    match = re.search(pattern, text, re.M)
+    if not match:
+        raise Missing("%s: no line matches /%s/" % (where, pattern))
+    return match.groups() if len(match.groups()) > 1 else match.group(1)
+
+
+def drc_count(reports, logs):
+    """Violations left by the router, from its DRC report or, where that is empty, its log."""
+    report = os.path.join(reports, "5_route_drc.rpt")
+    if os.path.isfile(report) and os.path.getsize(report) > 0:
+        return len(re.findall(r"^\s*violation type", read(report), re.M | re.I))
+    log = read(os.path.join(logs, "5_2_route.log"))
+    counts = re.findall(r"[Nn]umber of violations\s*=\s*([0-9]+)", log)
+    if not counts:
+        raise Missing("%s: no count of violations" % os.path.join(logs, "5_2_route.log"))
+    return int(counts[-1])
+
+
+def unit_line(out, unit, gray):
+    work = os.path.join(out, unit)
+    reports = os.path.join(work, "reports", "asap7", unit, "base")
+    logs = os.path.join(work, "logs", "asap7", unit, "base")
+    status = read(os.path.join(work, "status")).strip()
+    seconds = int(read(os.path.join(work, "seconds")).strip())
+    signoff_path = os.path.join(reports, "6_signoff.rpt")
+    signoff = read(signoff_path)
+
+    fields = {"unit": unit, "flow_exit": status, "minutes": "%.1f" % (seconds / 60.0)}
+    cells, macros, area = figure(r"^cells ([0-9]+) macros ([0-9]+) area_um2 " + NUMBER, signoff,
+                                 signoff_path)
+    fields.update(cells=cells, macros=macros, area_um2=area)
+    failures = []
+    for corner in CORNERS:
+        values = figure(r"^corner %s setup_wns %s setup_tns %s hold_wns %s hold_tns %s$" %
+                        ((corner,) + (NUMBER,) * 4), signoff, signoff_path)
+        for name, value in zip(("setup_wns", "setup_tns", "hold_wns", "hold_tns"), values):
+            fields["%s_%s" % (corner, name)] = value
+            if float(value) < 0:
+                failures.append("%s %s %s" % (corner, name, value))
+    unrouted = int(figure(r"^unrouted_nets ([0-9]+)$", signoff, signoff_path))
+    fields["unrouted"] = unrouted
+    if unrouted:
+        failures.append("%d nets unrouted" % unrouted)
+
+    # Anything else in the report is a finding of the port delay check
+    known = re.compile(r"^(corner |cells |unrouted_nets |gray_skew|\s*$)")
+    findings = [line for line in signoff.splitlines() if not known.match(line)]
+    fields["port_findings"] = len(findings)
+    if findings:
+        failures.append("port delays: %s" % findings[0].strip())
+
+    if gray:
+        pointers, worst, bound = figure(r"^gray_skew_pointers ([0-9]+) worst %s bound %s$" %
+                                        (NUMBER, NUMBER), signoff, signoff_path)
+        fields["gray_skew"] = "%s/%s" % (worst, bound)
+        if int(pointers) == 0:
+            failures.append("no Gray pointer found")
+        elif float(worst) > float(bound):
+            failures.append("Gray pointer spread %s over %s" % (worst, bound))
+
+    drc = drc_count(reports, logs)
+    fields["drc"] = drc
+    if drc:
+        failures.append("%d DRC violations" % drc)
+    if status != "0":
+        failures.append("flow exit %s" % status)
+    return fields, failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default="build/pnr")
+    parser.add_argument("--gray", nargs="*", default=["cpg_fe"], help="units with a dual-clock FIFO")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    failed = 0
+    for unit in args.units:
+        try:
+            fields, failures = unit_line(args.out, unit, unit in args.gray)
+        except (Missing, ValueError) as error:
+            print("%s FAIL %s" % (unit, error))
+            failed += 1
+            continue
+        verdict = "PASS" if not failures else "FAIL " + "; ".join(failures)
+        print(" ".join("%s=%s" % (key, value) for key, value in fields.items()) + " " + verdict)
+        failed += bool(failures)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,54 @@
+# Sign-off figures of the routed layout, run after the flow's final report
+# Times are in ps. The report is read by pnr_report.py, which fails on a
+# missing line.
+
+set report [file join $::env(REPORTS_DIR) 6_signoff.rpt]
+set channel [open $report w]
+
+# Slack of each corner
+foreach corner $::env(CORNERS) {
+  puts $channel [format "corner %s setup_wns %.1f setup_tns %.1f hold_wns %.1f hold_tns %.1f" \
+    $corner \
+    [worst_slack -max -corner $corner] [total_negative_slack -max -corner $corner] \
+    [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]]
+}
+
+# Cells, macros and area
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master getType] ne "CORE_SPACER" && ![string match TAPCELL* [$master getName]] \
+      && ![string match DECAP* [$master getName]] && ![string match FILLER* [$master getName]]} {
+    incr cells
+  }
+  set area [expr {$area + [$master getWidth] * [$master getHeight]}]
+}
+set dbu [$block getDbUnitsPerMicron]
+puts $channel [format "cells %d macros %d area_um2 %.1f" $cells $macros [expr {$area / $dbu / $dbu}]]
+
+# Nets left without a wire
+set open 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] > 1 && [$net getWire] eq "NULL"} {
+    incr open
+  }
+}
+puts $channel "unrouted_nets $open"
+close $channel
+
+# Ports lacking a minimum or maximum delay
+check_setup -verbose -no_input_delay -no_output_delay >> $report
+
+# Spread of the Gray-coded pointers of each dual-clock FIFO, where there is one
+if {[info exists ::env(GRAY_SKEW_MAX)]} {
+  source [file join [file dirname [info script]] gray_skew.tcl]
+  gray_skew_report $report $::env(GRAY_SKEW_MAX)
+}
