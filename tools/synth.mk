@@ -25,14 +25,22 @@ SYN_LEFS       ?= $(SYN_PLATFORM)/lef/asap7_tech_1x_201209.lef \
                   $(SYN_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 SYN_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# RAM macros the wrappers tile from; their Liberty files are read after the
+# cells, whose time unit (ps) then holds
+SYN_MACROS     ?= fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
+                  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_64x256 \
+                  fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYN_MACRO_LIBS ?= $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib)
+SYN_MACRO_LEFS ?= $(foreach m,$(SYN_MACROS),$(SYN_PLATFORM)/lef/$(m).lef)
+
 SYN_RUN = gatesyn tools/synth.tcl threads=$(SYN_THREADS) effort=$(SYN_EFFORT) sdc=$(SYN_SDC) \
-          paths=$(SYN_PATHS) macro_bits=$(SYN_MACRO_BITS) libs="$(SYN_LIBS)" lefs="$(SYN_LEFS)" \
-          dont_use="$(SYN_DONT_USE)"
+          paths=$(SYN_PATHS) macro_bits=$(SYN_MACRO_BITS) libs="$(SYN_LIBS)" \
+          lefs="$(SYN_LEFS) $(SYN_MACRO_LEFS)" macro_libs="$(SYN_MACRO_LIBS)" dont_use="$(SYN_DONT_USE)"
 
 SYN_HEADER = top\tstatus\tcells\tregisters\tarea_um2\tmacros\tslack_ps\tslack_ideal_ps\ttns_ideal_ps\tlatest_start\tlatest_end
 
 # One run: $(call syn_one,top,folder,extra arguments)
-# The log keeps every message; macros.txt lists the arrays left as black boxes.
+# The log keeps every message; macros.txt lists the RAM macros.
 define syn_one
 mkdir -p $(2); \
 echo "== synthesis of $(1)"; \
@@ -44,7 +52,6 @@ else \
   rm -f $(2)/summary.tsv $(2)/macros.txt; \
   $(SYN_RUN) top=$(1) out=$(2) $(3) > $(2)/synth.log 2>&1; \
   status=$$?; \
-  grep 'SV-071' $(2)/synth.log | sed 's/^.* \(cpg_ram_[a-z0-9_]*\) stands for /\1 /' >> $(2)/macros.txt; \
   if [ ! -s $(2)/summary.tsv ]; then \
     printf '%s\tfailed\t-\t-\t-\t-\t-\t-\t-\t-\texit %s, see %s\n' $(1) $$status $(2)/synth.log > $(2)/summary.tsv; \
   elif [ $$status -ne 0 ] && grep -q "	ok	" $(2)/summary.tsv; then \
@@ -93,11 +100,13 @@ SYN_TOP_DIRS   = $(foreach b,$(SYN_TOPS),$(call syn_top_dir,$(b)))
 synth-units:
 	@rm -rf $(SYN_OUT)/units/rtl && mkdir -p $(SYN_OUT)/units && cp -r rtl $(SYN_OUT)/units/rtl
 	@$(foreach u,$(SYN_UNITS),$(call syn_one,$(u),$(SYN_OUT)/units/$(u),\
-	  rtl=$(SYN_OUT)/units/rtl params=L5_EN=$(SYN_UNIT_L5));)
+	  rtl=$(SYN_OUT)/units/rtl macro_list=$(SYN_OUT)/units/rtl/cpg_ram_macros.f \
+	  params=L5_EN=$(SYN_UNIT_L5));)
 	@$(call syn_table,$(SYN_UNIT_DIRS),$(SYN_OUT)/units/summary.tsv)
 
 synth:
 	@rm -rf $(SYN_OUT)/top/rtl && mkdir -p $(SYN_OUT)/top && cp -r rtl $(SYN_OUT)/top/rtl
 	@$(foreach b,$(SYN_TOPS),$(call syn_one,$(call syn_top_name,$(b)),$(call syn_top_dir,$(b)),\
-	  rtl=$(SYN_OUT)/top/rtl $(call syn_top_list,$(b)));)
+	  rtl=$(SYN_OUT)/top/rtl macro_list=$(SYN_OUT)/top/rtl/cpg_ram_macros.f \
+	  $(call syn_top_list,$(b)));)
 	@$(call syn_table,$(SYN_TOP_DIRS),$(SYN_OUT)/top/summary.tsv)

@@ -14,6 +14,8 @@ array set arg {
   threads    2
   effort     medium
   macro_bits 4096
+  macro_libs ""
+  macro_list ""
   paths      5
 }
 foreach word $argv {
@@ -70,72 +72,12 @@ proc read_file_list {path} {
   return [list $files $includes]
 }
 
-# RAM wrapper stand-ins
-# Each wrapper is read under a new name and wrapped again, so an array above
-# macro_bits becomes a black box (one per size) and a smaller one stays flops.
-proc wrapper_ports {text} {
-  if {![regexp {module\s+\w+\s*#\s*\((.*?)\)\s*\((.*?)\);} $text -> params ports]} {
-    return {}
-  }
-  set names {}
-  foreach {- name} [regexp -all -inline {parameter\s+(\w+)} $params] {
-    lappend names $name
-  }
-  set pins {}
-  foreach {- pin} [regexp -all -inline {(?:input|output)\s+(?:wire\s+|reg\s+)?(?:\[[^\]]*\]\s*)?(\w+)} $ports] {
-    lappend pins $pin
-  }
-  return [list $names $pins]
-}
-
-proc ram_stand_in {source folder macro_bits} {
-  set channel [open $source r]
-  set text [read $channel]
-  close $channel
-  set module [file rootname [file tail $source]]
-  lassign [wrapper_ports $text] params pins
-  if {[llength $pins] == 0 || "WIDTH" ni $params || "DEPTH" ni $params} {
-    give_up "read failed" "$source: the RAM wrapper header was not recognised"
-  }
-  regexp {module\s+\w+\s*(#\s*\(.*?\)\s*\(.*?\);)} $text -> header
-
-  set flops [file join $folder ${module}_flops.v]
-  regsub "module\\s+$module\\y" $text "module ${module}_flops" renamed
-  set channel [open $flops w]
-  puts -nonewline $channel $renamed
-  close $channel
-
-  set overrides {}
-  foreach name $params {
-    lappend overrides ".$name\($name\)"
-  }
-  set connections {}
-  foreach pin $pins {
-    lappend connections ".$pin\($pin\)"
-  }
-  set overrides [join $overrides ", "]
-  set connections [join $connections ", "]
-
-  set wrapper [file join $folder ${module}.v]
-  set channel [open $wrapper w]
-  puts $channel "module ${module}_macro $header"
-  puts $channel "endmodule\n"
-  puts $channel "module $module $header"
-  puts $channel "  generate"
-  puts $channel "    if (WIDTH * DEPTH > $macro_bits) begin : g_macro"
-  puts $channel "      ${module}_macro #($overrides) u_macro ($connections);"
-  puts $channel "    end else begin : g_flops"
-  puts $channel "      ${module}_flops #($overrides) u_flops ($connections);"
-  puts $channel "    end"
-  puts $channel "  endgenerate"
-  puts $channel "endmodule"
-  close $channel
-  return [list $wrapper $flops ${module}_macro]
-}
-
 # Libraries
 set_thread_count $arg(threads)
 read_liberty -dont_use $arg(dont_use) $arg(libs)
+if {$arg(macro_libs) ne ""} {
+  read_liberty $arg(macro_libs)
+}
 if {$arg(lefs) ne ""} {
   read_lef $arg(lefs)
 }
@@ -150,26 +92,18 @@ if {$arg(list) ne ""} {
   set files [list [file join $rtl $arg(top).v]]
 }
 
-set stand_in_folder [file join $arg(out) ram]
-file mkdir $stand_in_folder
-set boxes {}
-foreach wrapper {cpg_ram_sp cpg_ram_1r1w} {
-  set source [file join $rtl $wrapper.v]
-  if {![file exists $source]} {
-    give_up "read failed" "$source is missing"
-  }
-  lassign [ram_stand_in $source $stand_in_folder $arg(macro_bits)] stand_in flops box
-  set files [lsearch -all -inline -not -exact $files [file normalize $source]]
-  lappend files $stand_in $flops
-  lappend boxes $box
+# RAM tiles on the platform macros
+# The wrappers tile every array above macro_bits from the macros when
+# CPG_RAM_MACROS is defined. Their tiling modules come from their own list,
+# which the build lists leave out.
+if {$arg(macro_list) ne ""} {
+  lassign [read_file_list $arg(macro_list)] macro_files -
+  set files [concat $files $macro_files]
 }
 
-set options [list -top $arg(top) -ignore_assertions -boxes_by_parameters]
+set options [list -top $arg(top) -ignore_assertions -define CPG_RAM_MACROS]
 foreach dir [lsort -unique $includes] {
   lappend options -include $dir
-}
-foreach box $boxes {
-  lappend options -blackbox $box
 }
 foreach pair $arg(params) {
   lappend options -parameter $pair
@@ -250,7 +184,7 @@ set macros 0
 set channel [open [file join $reports macros.txt] w]
 foreach cell [get_cells *] {
   set box [get_property $cell ref_name]
-  if {[string match *_macro__* $box]} {
+  if {[string match fakeram* $box] || [string match fakeregfile* $box]} {
     puts $channel "[get_full_name $cell] $box"
     incr macros
   }
