@@ -178,8 +178,17 @@ module cpg_ram_1r1w_tiles #(
   genvar col_index;
   generate
     for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
-      wire row_wr_en = wr_en && (wr_row == row_index);
-      wire row_rd_en = rd_en && (rd_row == row_index);
+      wire              row_wr_en = wr_en && (wr_row == row_index);
+      wire              row_rd_en = rd_en && (rd_row == row_index);
+      wire [LINE_W-1:0] row_mask;
+
+      // A lane mask of its own per row, because one mask net shared by
+      // every row reaches a lane's width of pins in each macro of the array
+      if (LANES > 1) begin : g_row_mask
+        assign row_mask = line_mask & {LINE_W{wr_row == row_index}};
+      end else begin : g_full_mask
+        assign row_mask = line_mask;
+      end
 
       for (col_index = 0; col_index < COLS; col_index = col_index + 1) begin : g_col
         cpg_ram_1r1w_macro #(
@@ -191,7 +200,7 @@ module cpg_ram_1r1w_tiles #(
             .wr_en  (row_wr_en),
             .wr_addr(wr_macro_addr),
             .wr_data(line_wdata[col_index*MACRO_W+:MACRO_W]),
-            .wr_mask(line_mask[col_index*MACRO_W+:MACRO_W]),
+            .wr_mask(row_mask[col_index*MACRO_W+:MACRO_W]),
             .rd_en  (row_rd_en),
             .rd_addr(rd_macro_addr),
             .rd_data(macro_rdata[(row_index*COLS+col_index)*MACRO_W+:MACRO_W])
