@@ -38,6 +38,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY   ?= 0.60
 
+# Fan-out limit before the placed design is repaired
+export PRE_RESIZE_TCL = $(SYN_DIR)/fanout.tcl
+
 # Sign-off of both corners after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
 
