@@ -61,13 +61,18 @@ def unit_line(out, unit, gray):
             fields["%s_%s" % (corner, name)] = value
             if float(value) < 0:
                 failures.append("%s %s %s" % (corner, name, value))
+    if int(macros) > 0:
+        for corner in CORNERS:
+            checks = int(figure(r"^macro_hold_checks %s ([0-9]+)$" % corner, signoff, signoff_path))
+            if checks == 0:
+                failures.append("no hold check at the macros at %s" % corner)
     unrouted = int(figure(r"^unrouted_nets ([0-9]+)$", signoff, signoff_path))
     fields["unrouted"] = unrouted
     if unrouted:
         failures.append("%d nets unrouted" % unrouted)
 
     # Anything else in the report is a finding of the port delay check
-    known = re.compile(r"^(corner |cells |unrouted_nets |gray_skew|\s*$)")
+    known = re.compile(r"^(corner |cells |macro_hold_checks |unrouted_nets |gray_skew|\s*$)")
     findings = [line for line in signoff.splitlines() if not known.match(line)]
     fields["port_findings"] = len(findings)
     if findings:

@@ -31,6 +31,16 @@ foreach inst [$block getInsts] {
 set dbu [$block getDbUnitsPerMicron]
 puts $channel [format "cells %d macros %d area_um2 %.1f" $cells $macros [expr {$area / $dbu / $dbu}]]
 
+# Hold checks at the macros' inputs, which both corners must time
+if {$macros > 0} {
+  set macro_cells [get_cells -hierarchical *u_macro]
+  foreach corner $::env(CORNERS) {
+    set ends [find_timing_paths -to $macro_cells -path_delay min -corner $corner \
+      -group_path_count 1000000 -endpoint_path_count 1]
+    puts $channel "macro_hold_checks $corner [llength $ends]"
+  }
+}
+
 # Nets left without a wire
 set open 0
 foreach net [$block getNets] {
