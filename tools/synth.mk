@@ -9,6 +9,8 @@ SYN_UNIT_L5    ?= 1
 SYN_PATHS      ?= 5
 SYN_MACRO_BITS ?= 4096
 SYN_EFFORT     ?= medium
+# 1 writes the inner stages for eqcheck into <run>/stages
+SYN_STAGES     ?= 0
 
 # Units read their top's file and take the other modules from the rtl folder.
 # The builds read their file lists exactly, unless SYN_TOP_FROM_RTL is 1.
@@ -50,7 +52,8 @@ elif ! command -v gatesyn >/dev/null; then \
   printf '%s\tnot run\t-\t-\t-\t-\t-\t-\t-\t-\tgatesyn not on PATH\n' $(1) > $(2)/summary.tsv; \
 else \
   rm -f $(2)/summary.tsv $(2)/macros.txt; \
-  $(SYN_RUN) top=$(1) out=$(2) $(3) > $(2)/synth.log 2>&1; \
+  $(SYN_RUN) top=$(1) out=$(2) $(3) $(if $(filter 1,$(SYN_STAGES)),stages=$(2)/stages) \
+    > $(2)/synth.log 2>&1; \
   status=$$?; \
   if [ ! -s $(2)/summary.tsv ]; then \
     printf '%s\tfailed\t-\t-\t-\t-\t-\t-\t-\t-\texit %s, see %s\n' $(1) $$status $(2)/synth.log > $(2)/summary.tsv; \

@@ -16,6 +16,7 @@ array set arg {
   macro_bits 4096
   macro_libs ""
   macro_list ""
+  stages     ""
   paths      5
 }
 foreach word $argv {
@@ -123,7 +124,12 @@ if {[catch {read_sdc $arg(sdc)} message]} {
   give_up "constraints failed" $message
 }
 
-if {[catch {synthesize -effort $arg(effort)} message]} {
+# Inner stages guide the equivalence checker and leave the netlist as it is
+set stage_options {}
+if {$arg(stages) ne ""} {
+  set stage_options [list -stages $arg(stages)]
+}
+if {[catch {synthesize -effort $arg(effort) {*}$stage_options} message]} {
   give_up "synthesis failed" $message
 }
 
