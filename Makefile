@@ -6,6 +6,7 @@ SHELL := /bin/bash
 include tools/tools.mk
 include tools/synth.mk
 include tools/layout.mk
+include tools/equiv.mk
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
 
 PYTHON     ?= python3
