@@ -38,6 +38,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY   ?= 0.60
 
+# Ports are timed against virtual clocks, which take the latency of the
+# unit's tree after clock tree synthesis. The timing repair of the clock tree
+# stage would run before that, so it is left to the global route stage.
+export CPG_IO_CLOCKS          = 1
+export CPG_IO_LATENCY_NOW     = 1
+export POST_CTS_TCL           = $(SYN_DIR)/io_latency.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/grt_hold.tcl
+
 # Fan-out limit before the placed design is repaired
 export PRE_RESIZE_TCL = $(SYN_DIR)/fanout.tcl
 

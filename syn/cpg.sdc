@@ -19,6 +19,26 @@ if {[llength $fe_clock_port] > 0} {
   lappend clock_ports $fe_clock_port
 }
 
+# Port clocks
+# In layout the ports are timed against virtual clocks of the same periods.
+# After clock tree synthesis their latency is set to that of the unit's own
+# registers, because the registers of a neighbouring unit hang on the same
+# tree. Synthesis has ideal clocks and times the ports against the real ones.
+set core_port_clock clk
+set fe_port_clock fe_clk
+set core_group [list clk]
+set fe_group [list fe_clk]
+if {[info exists ::env(CPG_IO_CLOCKS)] && $::env(CPG_IO_CLOCKS) == 1} {
+  create_clock -name clk_io -period $core_period
+  set core_port_clock clk_io
+  lappend core_group clk_io
+  if {[llength $fe_clock_port] > 0} {
+    create_clock -name fe_clk_io -period $fe_period
+    set fe_port_clock fe_clk_io
+    lappend fe_group fe_clk_io
+  }
+}
+
 # Clock uncertainty
 # The setup figure stands for the jitter of the clock source. Skew is left to
 # clock tree synthesis and the propagated clocks after it.
@@ -39,19 +59,19 @@ foreach port $fe_outputs {
 }
 
 # Port delays
-set_input_delay -clock clk -max [expr {$input_max_share * $core_period}] $core_inputs
-set_input_delay -clock clk -min $input_min $core_inputs
-set_output_delay -clock clk -max [expr {$output_max_share * $core_period}] $core_outputs
-set_output_delay -clock clk -min $output_min $core_outputs
+set_input_delay -clock $core_port_clock -max [expr {$input_max_share * $core_period}] $core_inputs
+set_input_delay -clock $core_port_clock -min $input_min $core_inputs
+set_output_delay -clock $core_port_clock -max [expr {$output_max_share * $core_period}] $core_outputs
+set_output_delay -clock $core_port_clock -min $output_min $core_outputs
 
 if {[llength $fe_clock_port] > 0} {
   if {[llength $fe_inputs] > 0} {
-    set_input_delay -clock fe_clk -max [expr {$input_max_share * $fe_period}] $fe_inputs
-    set_input_delay -clock fe_clk -min $input_min $fe_inputs
+    set_input_delay -clock $fe_port_clock -max [expr {$input_max_share * $fe_period}] $fe_inputs
+    set_input_delay -clock $fe_port_clock -min $input_min $fe_inputs
   }
   if {[llength $fe_outputs] > 0} {
-    set_output_delay -clock fe_clk -max [expr {$output_max_share * $fe_period}] $fe_outputs
-    set_output_delay -clock fe_clk -min $output_min $fe_outputs
+    set_output_delay -clock $fe_port_clock -max [expr {$output_max_share * $fe_period}] $fe_outputs
+    set_output_delay -clock $fe_port_clock -min $output_min $fe_outputs
   }
 }
 
@@ -67,7 +87,7 @@ set_load 2 [all_outputs]
 # input. The Gray-coded FIFO pointers therefore carry no skew bound here, and
 # their spread must be checked in the routed layout.
 if {[llength $fe_clock_port] > 0} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks fe_clk]
+  set_clock_groups -asynchronous -group [get_clocks $core_group] -group [get_clocks $fe_group]
 }
 
 # Asynchronous inputs

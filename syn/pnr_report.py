@@ -50,6 +50,10 @@ def unit_line(out, unit, gray):
     signoff = read(signoff_path)
 
     fields = {"unit": unit, "flow_exit": status, "minutes": "%.1f" % (seconds / 60.0)}
+    for corner in CORNERS:
+        latency = figure(r"^port_clock_latency %s (.*)$" % corner, signoff, signoff_path)
+        if not re.match(r"^clk_io -?[0-9.]+ -?[0-9.]+", latency):
+            raise Missing("%s: no latency of clk_io at %s" % (signoff_path, corner))
     cells, macros, area = figure(r"^cells ([0-9]+) macros ([0-9]+) area_um2 " + NUMBER, signoff,
                                  signoff_path)
     fields.update(cells=cells, macros=macros, area_um2=area)
@@ -72,7 +76,7 @@ def unit_line(out, unit, gray):
         failures.append("%d nets unrouted" % unrouted)
 
     # Anything else in the report is a finding of the port delay check
-    known = re.compile(r"^(corner |cells |macro_hold_checks |unrouted_nets |gray_skew|\s*$)")
+    known = re.compile(r"^(corner |port_clock_latency |cells |macro_hold_checks |unrouted_nets |gray_skew|\s*$)")
     findings = [line for line in signoff.splitlines() if not known.match(line)]
     fields["port_findings"] = len(findings)
     if findings:
