@@ -15,7 +15,7 @@ foreach corner $::env(CORNERS) {
     [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]]
 }
 
-# Cells, macros and area
+# Cells, macros and their area, without taps and fill
 set block [ord::get_db_block]
 set cells 0
 set macros 0
@@ -27,6 +27,8 @@ foreach inst [$block getInsts] {
   } elseif {[$master getType] ne "CORE_SPACER" && ![string match TAPCELL* [$master getName]] \
       && ![string match DECAP* [$master getName]] && ![string match FILLER* [$master getName]]} {
     incr cells
+  } else {
+    continue
   }
   set area [expr {$area + [$master getWidth] * [$master getHeight]}]
 }
