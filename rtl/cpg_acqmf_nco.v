@@ -112,6 +112,7 @@ module cpg_acqmf_nco (
   reg  [   31:0] jerk_next_reg;
   reg  [   31:0] code_seg_next_reg;
   reg  [ FW-1:0] rate_next_reg;
+  reg            rate_carry_reg;
   reg  [ GW-1:0] code_rate_reg;
   reg            apply_reg;
   reg            late_reg;
@@ -420,6 +421,13 @@ module cpg_acqmf_nco (
   wire [FW-1:0] seg_rate = seg_data[`CPG_SEG_RATE];
   wire [FW-1:0] fo_now = {fo_high_reg, fo_low_reg};
 
+  // The rate sum is split into registered halves, with the upper half taken in
+  // the multiply state that follows. Nothing reads rate_next_reg before then.
+  wire [FW-1:0] rate_p_scaled = {{8{rate_p_next_reg[FW-1]}}, rate_p_next_reg[FW-1:8]};
+  wire [32:0] rate_low_sum = {1'b0, rate_p_scaled[31:0]} + {1'b0, rate_o_step_reg[31:0]};
+  wire [FW-33:0] rate_high_sum = rate_p_scaled[FW-1:32] + rate_o_step_reg[FW-1:32] +
+      {{(FW - 33) {1'b0}}, rate_carry_reg};
+
   always @(posedge clk) begin
     case (state_reg)
       E_IDLE: begin
@@ -432,7 +440,11 @@ module cpg_acqmf_nco (
         end
       end
       E_INIT: begin
-        rate_next_reg <= {{8{rate_p_next_reg[FW-1]}}, rate_p_next_reg[FW-1:8]} + rate_o_step_reg;
+        rate_next_reg[31:0] <= rate_low_sum[31:0];
+        rate_carry_reg      <= rate_low_sum[32];
+      end
+      E_INIT_MUL: begin
+        rate_next_reg[FW-1:32] <= rate_high_sum;
       end
       E_INIT_G: begin
         code_rate_reg <= aided_rate;
@@ -458,8 +470,12 @@ module cpg_acqmf_nco (
         end
       end
       E_EV_RATE: begin
-        freq_next_reg <= apply_reg ? seg_freq + fo_next_reg : carrier_freq + rate_step_reg;
-        rate_next_reg <= {{8{rate_p_next_reg[FW-1]}}, rate_p_next_reg[FW-1:8]} + rate_o_step_reg;
+        freq_next_reg       <= apply_reg ? seg_freq + fo_next_reg : carrier_freq + rate_step_reg;
+        rate_next_reg[31:0] <= rate_low_sum[31:0];
+        rate_carry_reg      <= rate_low_sum[32];
+      end
+      E_EV_MUL: begin
+        rate_next_reg[FW-1:32] <= rate_high_sum;
       end
       E_EV_G: begin
         code_rate_reg <= aided_rate;

@@ -33,7 +33,9 @@ module cpg_acqpost_scan (
   reg [12:0] scan_at_reg;
   reg scan_beat_reg;
   reg scan_last_reg;
-  reg [46:0] scan_sum_reg;
+  reg [31:0] scan_low_reg;
+  reg scan_carry_reg;
+  reg [14:0] scan_high_reg;
   reg scan_done_reg;
   reg [31:0] peak_power_reg[0:7];
   reg [14:0] peak_index_reg[0:7];
@@ -89,17 +91,31 @@ module cpg_acqpost_scan (
     end
   end
 
+  // The carry out of the low half reaches the high half one cycle later. The
+  // sum is read after the scan is done, at least two cycles after its last cell.
+  wire [32:0] scan_low_sum = {1'b0, scan_low_reg} + {1'b0, cell_power};
+
+  always @(posedge clk) begin
+    if (start) begin
+      scan_carry_reg <= 1'b0;
+      scan_high_reg  <= 15'd0;
+    end else begin
+      scan_carry_reg <= scan_cell_valid && scan_low_sum[32];
+      scan_high_reg  <= scan_high_reg + {14'd0, scan_carry_reg};
+    end
+  end
+
   // A cell goes below every entry of equal or higher power, so of two equal
   // cells the first one scanned stays ahead.
   always @(posedge clk) begin
     if (start) begin
-      scan_sum_reg <= 47'd0;
+      scan_low_reg <= 32'd0;
       for (c = 0; c < 8; c = c + 1) begin
         peak_power_reg[c] <= 32'd0;
         peak_index_reg[c] <= 15'd0;
       end
     end else if (scan_cell_valid) begin
-      scan_sum_reg <= scan_sum_reg + {15'd0, cell_power};
+      scan_low_reg <= scan_low_sum[31:0];
       for (c = 0; c < 8; c = c + 1) begin
         if (!above[c+1]) begin
           if (above[c]) begin
@@ -128,6 +144,6 @@ module cpg_acqpost_scan (
   assign beat_valid = active && scan_have_reg && scan_beat_reg;
   assign beat_data  = scan_data_reg;
   assign done       = scan_done_reg;
-  assign sum        = scan_sum_reg;
+  assign sum        = {scan_high_reg, scan_low_reg};
 
 endmodule

@@ -211,6 +211,15 @@ module cpg_acqpost_slot (
   reg [63:0] drift_y_reg;
   reg [63:0] drift_z_reg;
 
+  // The drain step only loads sums that were formed while the groups ran,
+  // in two registered halves, because a 64-bit add does not fit in one cycle.
+  // Every operand is settled a group or more before the drain.
+  wire [47:0] bin_phase_sum;
+  wire [47:0] chirp_phase_sum;
+  wire [47:0] chirp_step_sum;
+  wire [63:0] drift_y_sum;
+  wire [63:0] drift_z_sum;
+
   wire [6:0] last_k = (7'd1 << coh_log2_reg) - 1'b1;
   wire block_end = (k_reg == last_k);
   wire first_ps = (k_reg == 7'd0);
@@ -223,6 +232,12 @@ module cpg_acqpost_slot (
   reg [47:0] phase_row_reg;
   reg [63:0] delta_reg;
   reg [63:0] delta_row_reg;
+
+  // next group values, formed during the issue like the drain sums
+  wire [47:0] phase_bin_sum;
+  wire [47:0] phase_row_sum;
+  wire [63:0] delta_bin_sum;
+  wire [63:0] delta_row_sum;
 
   // group constants for the words it issues
   reg [15:0] tw_cos_reg;
@@ -415,21 +430,113 @@ module cpg_acqpost_slot (
     // chirp_step_reg runs one step ahead, so each phase update is one add
     if (state_reg == P_DRAIN && pipe_empty) begin
       g_reg           <= g_reg + 1'b1;
-      chirp_step_reg  <= chirp_step_reg + rho_reg;
-      chirp_phase_reg <= chirp_phase_reg + chirp_step_reg;
+      chirp_step_reg  <= chirp_step_sum;
+      chirp_phase_reg <= chirp_phase_sum;
       if (block_end) begin
         k_reg         <= 7'd0;
         b_reg         <= b_reg + 1'b1;
         bin_phase_reg <= 48'd0;
         drift_x_reg   <= drift_x_reg + drift_x_step_reg;
-        drift_y_reg   <= drift_y_reg + drift_z_reg;
-        drift_z_reg   <= drift_z_reg + drift_z_step_reg;
+        drift_y_reg   <= drift_y_sum;
+        drift_z_reg   <= drift_z_sum;
       end else begin
         k_reg         <= k_reg + 1'b1;
-        bin_phase_reg <= bin_phase_reg + u_reg;
+        bin_phase_reg <= bin_phase_sum;
       end
     end
   end
+
+  cpg_acqpost_sum #(
+      .WIDTH(48),
+      .LOW_W(24)
+  ) u_bin_phase_sum (
+      .clk(clk),
+      .a  (bin_phase_reg),
+      .b  (u_reg),
+      .sum(bin_phase_sum)
+  );
+
+  cpg_acqpost_sum #(
+      .WIDTH(48),
+      .LOW_W(24)
+  ) u_chirp_step_sum (
+      .clk(clk),
+      .a  (chirp_step_reg),
+      .b  (rho_reg),
+      .sum(chirp_step_sum)
+  );
+
+  cpg_acqpost_sum #(
+      .WIDTH(48),
+      .LOW_W(24)
+  ) u_chirp_phase_sum (
+      .clk(clk),
+      .a  (chirp_phase_reg),
+      .b  (chirp_step_reg),
+      .sum(chirp_phase_sum)
+  );
+
+  cpg_acqpost_sum #(
+      .WIDTH(64),
+      .LOW_W(32)
+  ) u_drift_y_sum (
+      .clk(clk),
+      .a  (drift_y_reg),
+      .b  (drift_z_reg),
+      .sum(drift_y_sum)
+  );
+
+  cpg_acqpost_sum #(
+      .WIDTH(64),
+      .LOW_W(32)
+  ) u_drift_z_sum (
+      .clk(clk),
+      .a  (drift_z_reg),
+      .b  (drift_z_step_reg),
+      .sum(drift_z_sum)
+  );
+
+  // Groups are at least 256 cycles apart, so these sums are ready at the
+  // last word of a group.
+  cpg_acqpost_sum #(
+      .WIDTH(48),
+      .LOW_W(24)
+  ) u_phase_bin_sum (
+      .clk(clk),
+      .a  (phase_reg),
+      .b  (bin_phase_reg),
+      .sum(phase_bin_sum)
+  );
+
+  cpg_acqpost_sum #(
+      .WIDTH(48),
+      .LOW_W(24)
+  ) u_phase_row_sum (
+      .clk(clk),
+      .a  (phase_row_reg),
+      .b  (chirp_phase_reg),
+      .sum(phase_row_sum)
+  );
+
+  cpg_acqpost_sum #(
+      .WIDTH(64),
+      .LOW_W(32)
+  ) u_delta_bin_sum (
+      .clk(clk),
+      .a  (delta_reg),
+      .b  (drift_x_reg),
+      .sum(delta_bin_sum)
+  );
+
+  cpg_acqpost_sum #(
+      .WIDTH(64),
+      .LOW_W(32)
+  ) u_delta_row_sum (
+      .clk(clk),
+      .a  (delta_row_reg),
+      .b  (drift_y_reg),
+      .sum(delta_row_sum)
+  );
 
   // group sequence: d inner, r outer
   always @(posedge clk) begin
@@ -453,14 +560,14 @@ module cpg_acqpost_slot (
       if (bin_index_reg == 4'd15) begin
         bin_index_reg <= 4'd0;
         rate_reg      <= rate_reg + 1'b1;
-        phase_row_reg <= phase_row_reg + chirp_phase_reg;
-        phase_reg     <= phase_row_reg + chirp_phase_reg;
-        delta_row_reg <= delta_row_reg + drift_y_reg;
-        delta_reg     <= delta_row_reg + drift_y_reg;
+        phase_row_reg <= phase_row_sum;
+        phase_reg     <= phase_row_sum;
+        delta_row_reg <= delta_row_sum;
+        delta_reg     <= delta_row_sum;
       end else begin
         bin_index_reg <= bin_index_reg + 1'b1;
-        phase_reg     <= phase_reg + bin_phase_reg;
-        delta_reg     <= delta_reg + drift_x_reg;
+        phase_reg     <= phase_bin_sum;
+        delta_reg     <= delta_bin_sum;
       end
     end
   end

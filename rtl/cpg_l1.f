@@ -10,6 +10,7 @@ cpg_acqpost.v
 cpg_acqpost_cells.v
 cpg_acqpost_scan.v
 cpg_acqpost_slot.v
+cpg_acqpost_sum.v
 cpg_acqpost_twiddle.v
 cpg_bus.v
 cpg_bus_axil.v

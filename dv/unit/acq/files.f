@@ -16,6 +16,7 @@
 ../../../rtl/cpg_acqpost_cells.v
 ../../../rtl/cpg_acqpost_scan.v
 ../../../rtl/cpg_acqpost_slot.v
+../../../rtl/cpg_acqpost_sum.v
 ../../../rtl/cpg_acqpost.v
 ../../../rtl/cpg_acq.v
 ../../checkers/cpg_acq_chk.sv
