@@ -60,6 +60,8 @@ module cpg_time_change (
   reg                     ahead_ok_reg;
   reg  [`CPG_COUNT_W-1:0] before_reg;
   reg  [`CPG_COUNT_W-1:0] before2_reg;
+  reg                     before_borrow_reg;
+  reg                     before2_borrow_reg;
   reg  [          TW-1:0] sec_reg;
   reg  [          SW-1:0] sub_reg;
   reg  [            SW:0] total_reg;
@@ -112,6 +114,12 @@ module cpg_time_change (
     end
   end
 
+  // The counts before the change are formed in two halves, the low one in
+  // S_SUM and the high one in S_NORM, well before the change is pending.
+  wire [32:0] before_low = {1'b0, count_reg[31:0]} - 33'd1;
+  wire [32:0] before2_low = {1'b0, count_reg[31:0]} - 33'd2;
+  wire [`CPG_COUNT_W-33:0] count_high = count_reg[`CPG_COUNT_W-1:32];
+
   // command capture and increments
   always @(posedge clk) begin
     case (state_reg)
@@ -130,8 +138,10 @@ module cpg_time_change (
       end
       S_SUM: begin
         ahead_ok_reg <= !ahead_reg[`CPG_COUNT_W-1] & (ahead_reg >= AHEAD);
-        before_reg   <= count_reg - 1'b1;
-        before2_reg  <= count_reg - 64'd2;
+        before_reg[31:0] <= before_low[31:0];
+        before2_reg[31:0] <= before2_low[31:0];
+        before_borrow_reg <= before_low[32];
+        before2_borrow_reg <= before2_low[32];
         // a step also carries the new rate of its own sample
         if (!is_set_reg) begin
           sec_reg <= sec_reg + {{(TW - 1) {1'b0}}, total_wraps};
@@ -139,6 +149,8 @@ module cpg_time_change (
         end
       end
       S_NORM: begin
+        before_reg[`CPG_COUNT_W-1:32] <= count_high - {31'd0, before_borrow_reg};
+        before2_reg[`CPG_COUNT_W-1:32] <= count_high - {31'd0, before2_borrow_reg};
         sub_less_reg <= sub_reg - SECOND;
         sub_room_reg <= SECOND - sub_reg;
       end

@@ -35,6 +35,7 @@ module cpg_time_epoch #(
 
   reg                         active_reg;
   reg  [    `CPG_COUNT_W-1:0] count_reg;
+  reg  [                31:0] high_next_reg;
   reg  [`CPG_EPOCH_NUM_W-1:0] number_reg;
   reg                         seen_reg;
   reg  [    `CPG_INDEX_W-1:0] last_index_reg;
@@ -57,23 +58,32 @@ module cpg_time_epoch #(
   assign behind  = active_reg & !restart & seen_reg & (last_index_reg >= index);
   assign step    = reached | behind;
 
+  // The period only reaches the low half of the count. The high half takes a
+  // carry from a register that holds it plus one, so the step is a 32-bit add.
+  wire [32:0] low_sum = {1'b0, count_reg[31:0]} + {1'b0, period};
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg  <= 1'b0;
-      count_reg   <= {`CPG_COUNT_W{1'b0}};
-      number_reg  <= {`CPG_EPOCH_NUM_W{1'b0}};
-      first_reg   <= 1'b0;
+      active_reg <= 1'b0;
+      count_reg <= {`CPG_COUNT_W{1'b0}};
+      high_next_reg <= 32'd1;
+      number_reg <= {`CPG_EPOCH_NUM_W{1'b0}};
+      first_reg <= 1'b0;
       skipped_reg <= 1'b0;
     end else if (!enable) begin
       active_reg <= 1'b0;
     end else if (!active_reg | restart) begin
-      active_reg  <= 1'b1;
-      count_reg   <= start;
-      number_reg  <= {`CPG_EPOCH_NUM_W{1'b0}};
-      first_reg   <= 1'b1;
+      active_reg <= 1'b1;
+      count_reg <= start;
+      high_next_reg <= start[`CPG_COUNT_W-1:32] + 32'd1;
+      number_reg <= {`CPG_EPOCH_NUM_W{1'b0}};
+      first_reg <= 1'b1;
       skipped_reg <= 1'b0;
     end else if (step) begin
-      count_reg  <= count_reg + {32'd0, period};
+      count_reg <= {low_sum[32] ? high_next_reg : count_reg[`CPG_COUNT_W-1:32], low_sum[31:0]};
+      if (low_sum[32]) begin
+        high_next_reg <= high_next_reg + 32'd1;
+      end
       number_reg <= number_reg + 1'b1;
       if (reached) begin
         first_reg   <= 1'b0;
