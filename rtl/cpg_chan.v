@@ -98,6 +98,9 @@ module cpg_chan #(
   localparam INDEX_W = $clog2(NUM_CH);
   localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
   localparam [`CPG_CH_W-1:0] LAST_CH = LAST_CH_WORD[`CPG_CH_W-1:0];
+  localparam [INDEX_W-1:0] LAST_INDEX = LAST_CH_WORD[INDEX_W-1:0];
+  localparam CH_SPAN = 1 << `CPG_CH_W;
+  localparam CH_PAD = CH_SPAN - NUM_CH;
   localparam [31:0] FIRST_L5_CH_WORD = `CPG_NUM_L1_CH;
   localparam [`CPG_CH_W-1:0] FIRST_L5_CH = FIRST_L5_CH_WORD[`CPG_CH_W-1:0];
   localparam STAGE_DEPTH = NUM_CH * `CPG_CHAN_STAGE_WORDS;
@@ -283,43 +286,46 @@ module cpg_chan #(
   // ---------------------------------------------------------------------
   // Command engine
   // ---------------------------------------------------------------------
-  reg     [                   3:0] engine_reg;
-  reg     [                   3:0] engine_next;
-  reg                              prefer_loss_reg;
-  reg                              break_seen_reg;
-  reg     [         `CPG_CH_W-1:0] engine_ch_reg;
-  reg     [                   1:0] cmd_kind_reg;
-  reg                              cmd_next_reg;
-  reg     [                   4:0] read_index_reg;
-  reg     [                   4:0] read_count_reg;
-  reg                              capture_valid_reg;
-  reg     [                   4:0] capture_index_reg;
-  reg     [      `CPG_BLOCK_W-1:0] cmd_block_reg;
-  reg     [    STATE_WORDS*32-1:0] stage_words_reg;
-  reg     [      `CPG_BLOCK_W-1:0] block_used_reg;
-  reg     [`CPG_CHAN_REFUSE_W-1:0] refuse_reg;
-  reg     [                   7:0] result_reg                                [0:NUM_CH-1];
-  reg     [            NUM_CH-1:0] last_block_valid_reg;
-  reg     [                  31:0] accepted_reg;
-  reg     [                  31:0] refused_reg;
-  reg                              cmd_event_reg;
-  reg     [    `CPG_CHAN_HO_W-1:0] handover_word_reg;
-  reg                              ho_active_reg;
-  reg                              ho_request_reg;
-  reg                              ho_done_reg;
-  reg     [         `CPG_CH_W-1:0] ho_channel_reg;
-  reg     [                  15:0] ho_result_reg;
-  reg     [                   2:0] ho_peak_reg;
-  reg                              rsp_valid_reg;
-  reg     [   `CPG_REG_DATA_W-1:0] rsp_rdata_reg;
-  reg                              rsp_error_reg;
+  reg [3:0] engine_reg;
+  reg [3:0] engine_next;
+  reg prefer_loss_reg;
+  reg break_seen_reg;
+  reg [`CPG_CH_W-1:0] engine_ch_reg;
+  reg [1:0] cmd_kind_reg;
+  reg cmd_next_reg;
+  reg [4:0] read_index_reg;
+  reg [4:0] read_count_reg;
+  reg capture_valid_reg;
+  reg [4:0] capture_index_reg;
+  reg [`CPG_BLOCK_W-1:0] cmd_block_reg;
+  reg [STATE_WORDS*32-1:0] stage_words_reg;
+  reg [`CPG_BLOCK_W-1:0] block_used_reg;
+  reg [`CPG_CHAN_REFUSE_W-1:0] refuse_reg;
+  reg [7:0] result_reg[0:NUM_CH-1];
+  reg [NUM_CH-1:0] last_block_valid_reg;
+  reg [31:0] accepted_reg;
+  reg [31:0] refused_reg;
+  reg cmd_event_reg;
+  reg [`CPG_CHAN_HO_W-1:0] handover_word_reg;
+  reg ho_active_reg;
+  reg ho_request_reg;
+  reg ho_done_reg;
+  reg [`CPG_CH_W-1:0] ho_channel_reg;
+  reg [15:0] ho_result_reg;
+  reg [2:0] ho_peak_reg;
+  reg rsp_valid_reg;
+  reg [`CPG_REG_DATA_W-1:0] rsp_rdata_reg;
+  reg rsp_error_reg;
 
-  wire    [           INDEX_W-1:0] engine_index = engine_ch_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] engine_index = engine_ch_reg[INDEX_W-1:0];
+  wire engine_loss_pending = (engine_index <= LAST_INDEX) ? ch_loss_pending[engine_index] : 1'b0;
+  wire engine_last_block_valid =
+      (engine_index <= LAST_INDEX) ? last_block_valid_reg[engine_index] : 1'b0;
 
   // lowest channel with a pending loss stop
-  reg     [         `CPG_CH_W-1:0] loss_ch;
-  reg                              loss_any;
-  integer                          scan;
+  reg [`CPG_CH_W-1:0] loss_ch;
+  reg loss_any;
+  integer scan;
 
   always @* begin
     loss_any = 1'b0;
@@ -341,12 +347,22 @@ module cpg_chan #(
   // verilator lint_on UNUSEDSIGNAL
   wire block_late = block_margin[`CPG_BLOCK_W-1];
 
+  // Channel fields padded with zeros to every channel number, so that no read
+  // by number passes their end
+  wire [CH_SPAN*`CPG_RUN_W-1:0] run_by_ch = {{(CH_PAD * `CPG_RUN_W) {1'b0}}, ch_run};
+  wire [CH_SPAN*`CPG_SEQ_W-1:0] seq_by_ch = {{(CH_PAD * `CPG_SEQ_W) {1'b0}}, ch_seq};
+  wire [CH_SPAN*`CPG_CH_STATE_W-1:0] state_by_ch = {{(CH_PAD * `CPG_CH_STATE_W) {1'b0}}, ch_state};
+  wire [CH_SPAN*`CPG_CHAN_REASON_W-1:0] reason_by_ch = {
+    {(CH_PAD * `CPG_CHAN_REASON_W) {1'b0}}, ch_reason
+  };
+  wire [CH_SPAN-1:0] running_by_ch = {{(CH_SPAN - `CPG_MAX_CH) {1'b0}}, chan_running};
+
   // run and sequence of the engine's channel
-  wire [`CPG_RUN_W-1:0] engine_run = ch_run[engine_ch_reg*`CPG_RUN_W+:`CPG_RUN_W];
-  wire [`CPG_SEQ_W-1:0] engine_seq = ch_seq[engine_ch_reg*`CPG_SEQ_W+:`CPG_SEQ_W];
+  wire [`CPG_RUN_W-1:0] engine_run = run_by_ch[engine_ch_reg*`CPG_RUN_W+:`CPG_RUN_W];
+  wire [`CPG_SEQ_W-1:0] engine_seq = seq_by_ch[engine_ch_reg*`CPG_SEQ_W+:`CPG_SEQ_W];
   wire [`CPG_CH_STATE_W-1:0] engine_state =
-      ch_state[engine_ch_reg*`CPG_CH_STATE_W+:`CPG_CH_STATE_W];
-  wire engine_running = chan_running[engine_ch_reg];
+      state_by_ch[engine_ch_reg*`CPG_CH_STATE_W+:`CPG_CH_STATE_W];
+  wire engine_running = running_by_ch[engine_ch_reg];
   wire commit_fire;
   wire commit_start = (commit_kind == `CPG_CHAN_COMMIT_START);
   wire command_handover = (cmd_kind_reg == `CPG_CHAN_CMD_HANDOVER);
@@ -456,7 +472,7 @@ module cpg_chan #(
 
   // commit gate: the state machines must be free and no time break pending
   wire commit_wanted = ((engine_reg == E_CMD_COMMIT) && (refuse_reg == `CPG_CHAN_REFUSE_NONE)) ||
-      ((engine_reg == E_LOSS) && ch_loss_pending[engine_index]) || handover_held;
+      ((engine_reg == E_LOSS) && engine_loss_pending) || handover_held;
   assign commit_fire = commit_wanted && commit_ready && !break_reg && !break_seen_reg;
 
   always @* begin
@@ -530,7 +546,7 @@ module cpg_chan #(
 
   // register read data of flop registers
   wire [NUM_CH*4-1:0] state_nibbles;
-  wire [       159:0] state_words;
+  wire [       255:0] state_words;
   wire [        63:0] active_bits;
   wire [        63:0] enable_bits;
   wire [        63:0] running_bits;
@@ -549,18 +565,18 @@ module cpg_chan #(
     end
   endgenerate
 
-  assign state_words = {{(160 - NUM_CH * 4) {1'b0}}, state_nibbles};
+  assign state_words = {{(256 - NUM_CH * 4) {1'b0}}, state_nibbles};
   assign enable_bits = {{(64 - NUM_CH) {1'b0}}, ch_enable};
 
-  wire [`CPG_CH_STATE_W-1:0] req_state = ch_state[req_ch*`CPG_CH_STATE_W+:`CPG_CH_STATE_W];
+  wire [`CPG_CH_STATE_W-1:0] req_state = state_by_ch[req_ch*`CPG_CH_STATE_W+:`CPG_CH_STATE_W];
   wire [`CPG_CHAN_REASON_W-1:0] req_reason =
-      ch_reason[req_ch*`CPG_CHAN_REASON_W+:`CPG_CHAN_REASON_W];
-  wire [`CPG_RUN_W-1:0] req_run = ch_run[req_ch*`CPG_RUN_W+:`CPG_RUN_W];
-  wire [`CPG_SEQ_W-1:0] req_seq = ch_seq[req_ch*`CPG_SEQ_W+:`CPG_SEQ_W];
+      reason_by_ch[req_ch*`CPG_CHAN_REASON_W+:`CPG_CHAN_REASON_W];
+  wire [`CPG_RUN_W-1:0] req_run = run_by_ch[req_ch*`CPG_RUN_W+:`CPG_RUN_W];
+  wire [`CPG_SEQ_W-1:0] req_seq = seq_by_ch[req_ch*`CPG_SEQ_W+:`CPG_SEQ_W];
   wire [31:0] req_status = {
     6'd0,
     running_bits[req_ch],
-    ch_enable[req_index],
+    (req_index <= LAST_INDEX) ? ch_enable[req_index] : 1'b0,
     req_seq,
     req_run,
     1'b0,
@@ -592,7 +608,7 @@ module cpg_chan #(
     end else if (word_status) begin
       flop_rdata = req_status;
     end else if (word_result) begin
-      flop_rdata = {24'd0, result_reg[req_index]};
+      flop_rdata = {24'd0, (req_index <= LAST_INDEX) ? result_reg[req_index] : 8'd0};
     end
   end
 
@@ -642,7 +658,7 @@ module cpg_chan #(
         end
       end
       E_LOSS: begin
-        if (commit_fire || break_reg || break_seen_reg || !ch_loss_pending[engine_index]) begin
+        if (commit_fire || break_reg || break_seen_reg || !engine_loss_pending) begin
           engine_next = E_IDLE;
         end
       end
@@ -782,7 +798,7 @@ module cpg_chan #(
           rsp_valid_reg   <= 1'b1;
           rsp_rdata_reg   <= stage_rdata;
           req_pending_reg <= 1'b0;
-          if (word_last_block && !last_block_valid_reg[engine_index]) begin
+          if (word_last_block && !engine_last_block_valid) begin
             rsp_rdata_reg <= 32'd0;
           end
         end

@@ -31,6 +31,7 @@ module cpg_chan_mbox #(
   localparam INDEX_W = $clog2(NUM_CH);
   localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
   localparam [`CPG_CH_W-1:0] LAST_CH = LAST_CH_WORD[`CPG_CH_W-1:0];
+  localparam [INDEX_W-1:0] LAST_INDEX = LAST_CH_WORD[INDEX_W-1:0];
 
   reg     [         NL-1:0] grant;
   reg     [  `CPG_CH_W-1:0] grant_channel;
@@ -101,8 +102,9 @@ module cpg_chan_mbox #(
     end else begin
       rsp_valid_reg <= mbox_req_ready;
       if (lookup) begin
-        next_lane_reg   <= grant_lane + 1'b1;
-        rsp_written_reg <= channel_ok && written_reg[grant_index] && !time_break;
+        next_lane_reg <= grant_lane + 1'b1;
+        rsp_written_reg <= channel_ok && !time_break &&
+            ((grant_index <= LAST_INDEX) ? written_reg[grant_index] : 1'b0);
       end
       if (time_break) begin
         written_reg <= {NUM_CH{1'b0}};

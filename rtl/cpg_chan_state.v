@@ -57,52 +57,62 @@ module cpg_chan_state #(
   localparam INDEX_W = $clog2(NUM_CH);
   localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
   localparam [`CPG_CH_W-1:0] LAST_CH = LAST_CH_WORD[`CPG_CH_W-1:0];
+  localparam [INDEX_W-1:0] LAST_INDEX = LAST_CH_WORD[INDEX_W-1:0];
 
-  reg     [   `CPG_CH_STATE_W-1:0] state_reg                                     [0:NUM_CH-1];
-  reg     [`CPG_CHAN_REASON_W-1:0] reason_reg                                    [0:NUM_CH-1];
-  reg     [        `CPG_RUN_W-1:0] run_reg                                       [0:NUM_CH-1];
-  reg     [        `CPG_SEQ_W-1:0] seq_reg                                       [0:NUM_CH-1];
-  reg     [                   7:0] count_reg                                     [0:NUM_CH-1];
-  reg     [            NUM_CH-1:0] enable_reg;
-  reg     [            NUM_CH-1:0] loss_pending_reg;
+  reg [`CPG_CH_STATE_W-1:0] state_reg[0:NUM_CH-1];
+  reg [`CPG_CHAN_REASON_W-1:0] reason_reg[0:NUM_CH-1];
+  reg [`CPG_RUN_W-1:0] run_reg[0:NUM_CH-1];
+  reg [`CPG_SEQ_W-1:0] seq_reg[0:NUM_CH-1];
+  reg [7:0] count_reg[0:NUM_CH-1];
+  reg [NUM_CH-1:0] enable_reg;
+  reg [NUM_CH-1:0] loss_pending_reg;
 
-  reg                              status_valid_reg;
-  reg     [         `CPG_CH_W-1:0] status_channel_reg;
-  reg                              status_lost_reg;
-  reg                              status_freq_lock_reg;
-  reg                              status_phase_lock_reg;
+  reg status_valid_reg;
+  reg [`CPG_CH_W-1:0] status_channel_reg;
+  reg status_lost_reg;
+  reg status_freq_lock_reg;
+  reg status_phase_lock_reg;
 
-  reg                              loop_cmd_valid_reg;
-  reg     [         `CPG_CH_W-1:0] loop_cmd_channel_reg;
-  reg     [        `CPG_RUN_W-1:0] loop_cmd_run_reg;
-  reg     [                   1:0] loop_cmd_kind_reg;
-  reg     [       `CPG_MODE_W-1:0] loop_cmd_mode_reg;
-  reg                              state_event_reg;
-  reg     [                  31:0] losses_reg;
-  reg     [                  31:0] breaks_reg;
+  reg loop_cmd_valid_reg;
+  reg [`CPG_CH_W-1:0] loop_cmd_channel_reg;
+  reg [`CPG_RUN_W-1:0] loop_cmd_run_reg;
+  reg [1:0] loop_cmd_kind_reg;
+  reg [`CPG_MODE_W-1:0] loop_cmd_mode_reg;
+  reg state_event_reg;
+  reg [31:0] losses_reg;
+  reg [31:0] breaks_reg;
 
-  integer                          ch;
+  integer ch;
 
   // status word judgement
-  wire                             judge;
-  wire    [   `CPG_CH_STATE_W-1:0] judge_state;
-  wire    [                   7:0] judge_count;
-  wire    [                   7:0] judge_count_next;
-  wire                             judge_active;
-  wire                             judge_lost;
-  reg                              judge_condition;
-  reg     [                   7:0] judge_threshold;
-  reg     [   `CPG_CH_STATE_W-1:0] judge_next_state;
-  reg     [       `CPG_MODE_W-1:0] judge_next_mode;
-  reg     [`CPG_CHAN_REASON_W-1:0] judge_next_reason;
-  wire                             judge_move;
+  wire judge;
+  wire [`CPG_CH_STATE_W-1:0] judge_state;
+  wire [7:0] judge_count;
+  wire [`CPG_RUN_W-1:0] judge_run;
+  wire [7:0] judge_count_next;
+  wire judge_active;
+  wire judge_lost;
+  reg judge_condition;
+  reg [7:0] judge_threshold;
+  reg [`CPG_CH_STATE_W-1:0] judge_next_state;
+  reg [`CPG_MODE_W-1:0] judge_next_mode;
+  reg [`CPG_CHAN_REASON_W-1:0] judge_next_reason;
+  wire judge_move;
 
-  wire    [           INDEX_W-1:0] judge_index = status_channel_reg[INDEX_W-1:0];
-  wire    [           INDEX_W-1:0] commit_index = commit_channel[INDEX_W-1:0];
+  wire [INDEX_W-1:0] judge_index = status_channel_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] commit_index = commit_channel[INDEX_W-1:0];
+
+  // Reads by index are guarded, so no read passes the end of the arrays
+  wire [`CPG_RUN_W-1:0] commit_run =
+      (commit_index <= LAST_INDEX) ? run_reg[commit_index] : {`CPG_RUN_W{1'b0}};
+  wire [`CPG_SEQ_W-1:0] commit_seq =
+      (commit_index <= LAST_INDEX) ? seq_reg[commit_index] : {`CPG_SEQ_W{1'b0}};
 
   assign judge = status_valid_reg && (status_channel_reg <= LAST_CH) && !time_break;
-  assign judge_state = state_reg[judge_index];
-  assign judge_count = count_reg[judge_index];
+  assign judge_state =
+      (judge_index <= LAST_INDEX) ? state_reg[judge_index] : {`CPG_CH_STATE_W{1'b0}};
+  assign judge_run = (judge_index <= LAST_INDEX) ? run_reg[judge_index] : {`CPG_RUN_W{1'b0}};
+  assign judge_count = (judge_index <= LAST_INDEX) ? count_reg[judge_index] : 8'd0;
   assign judge_count_next = judge_count + 8'd1;
   assign judge_active = (judge_state == `CPG_CH_PULL_IN) || (judge_state == `CPG_CH_PLL_LOCK) ||
       (judge_state == `CPG_CH_TRACKING);
@@ -141,7 +151,8 @@ module cpg_chan_state #(
   assign commit_ready = !status_valid_reg;
 
   wire do_commit = commit_valid && !status_valid_reg && !time_break;
-  wire [`CPG_CH_STATE_W-1:0] commit_old_state = state_reg[commit_index];
+  wire [`CPG_CH_STATE_W-1:0] commit_old_state =
+      (commit_index <= LAST_INDEX) ? state_reg[commit_index] : {`CPG_CH_STATE_W{1'b0}};
   reg [`CPG_CH_STATE_W-1:0] start_state;
 
   always @* begin
@@ -208,8 +219,8 @@ module cpg_chan_state #(
         `CPG_CHAN_COMMIT_START: begin
           state_reg[commit_index]        <= start_state;
           reason_reg[commit_index]       <= `CPG_CHAN_REASON_COMMAND;
-          run_reg[commit_index]          <= run_reg[commit_index] + 1'b1;
-          seq_reg[commit_index]          <= seq_reg[commit_index] + 1'b1;
+          run_reg[commit_index]          <= commit_run + 1'b1;
+          seq_reg[commit_index]          <= commit_seq + 1'b1;
           count_reg[commit_index]        <= 8'd0;
           enable_reg[commit_index]       <= 1'b1;
           loss_pending_reg[commit_index] <= 1'b0;
@@ -217,13 +228,13 @@ module cpg_chan_state #(
         `CPG_CHAN_COMMIT_STOP: begin
           state_reg[commit_index]        <= `CPG_CH_IDLE;
           reason_reg[commit_index]       <= `CPG_CHAN_REASON_COMMAND;
-          seq_reg[commit_index]          <= seq_reg[commit_index] + 1'b1;
+          seq_reg[commit_index]          <= commit_seq + 1'b1;
           count_reg[commit_index]        <= 8'd0;
           enable_reg[commit_index]       <= 1'b0;
           loss_pending_reg[commit_index] <= 1'b0;
         end
         `CPG_CHAN_COMMIT_LOSS: begin
-          seq_reg[commit_index]          <= seq_reg[commit_index] + 1'b1;
+          seq_reg[commit_index]          <= commit_seq + 1'b1;
           loss_pending_reg[commit_index] <= 1'b0;
         end
         `CPG_CHAN_COMMIT_HANDOVER: begin
@@ -269,7 +280,7 @@ module cpg_chan_state #(
         if (judge_active && judge_lost) begin
           loop_cmd_valid_reg   <= 1'b1;
           loop_cmd_channel_reg <= status_channel_reg;
-          loop_cmd_run_reg     <= run_reg[judge_index];
+          loop_cmd_run_reg     <= judge_run;
           loop_cmd_kind_reg    <= `CPG_CMD_STOP;
           loop_cmd_mode_reg    <= `CPG_MODE_OFF;
           state_event_reg      <= 1'b1;
@@ -277,7 +288,7 @@ module cpg_chan_state #(
         end else if (judge_active && judge_move) begin
           loop_cmd_valid_reg   <= 1'b1;
           loop_cmd_channel_reg <= status_channel_reg;
-          loop_cmd_run_reg     <= run_reg[judge_index];
+          loop_cmd_run_reg     <= judge_run;
           loop_cmd_kind_reg    <= `CPG_LOOP_CMD_MODE;
           loop_cmd_mode_reg    <= judge_next_mode;
           state_event_reg      <= 1'b1;
@@ -286,14 +297,14 @@ module cpg_chan_state #(
         if (commit_kind == `CPG_CHAN_COMMIT_START) begin
           loop_cmd_valid_reg   <= 1'b1;
           loop_cmd_channel_reg <= commit_channel;
-          loop_cmd_run_reg     <= run_reg[commit_index] + 1'b1;
+          loop_cmd_run_reg     <= commit_run + 1'b1;
           loop_cmd_kind_reg    <= `CPG_CMD_START;
           loop_cmd_mode_reg    <= commit_mode;
           state_event_reg      <= (commit_old_state != start_state);
         end else if (commit_kind == `CPG_CHAN_COMMIT_STOP) begin
           loop_cmd_valid_reg   <= 1'b1;
           loop_cmd_channel_reg <= commit_channel;
-          loop_cmd_run_reg     <= run_reg[commit_index];
+          loop_cmd_run_reg     <= commit_run;
           loop_cmd_kind_reg    <= `CPG_CMD_STOP;
           loop_cmd_mode_reg    <= `CPG_MODE_OFF;
           state_event_reg      <= (commit_old_state != `CPG_CH_IDLE);

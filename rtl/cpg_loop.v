@@ -66,6 +66,8 @@ module cpg_loop #(
   localparam MDW = `CPG_MODE_W;
   localparam LW = `CPG_LOOP_LEN_W;
   localparam IDX_W = $clog2(NUM_CH);
+  localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
+  localparam [IDX_W-1:0] LAST_INDEX = LAST_CH_WORD[IDX_W-1:0];
 
   // Commands
   wire command_ok = loop_cmd_valid && (loop_cmd_channel < NUM_CH);
@@ -101,6 +103,8 @@ module cpg_loop #(
   wire underrun_valid;
   wire wiped_valid;
   wire [CW-1:0] event_channel;
+  wire [IDX_W-1:0] event_index = event_channel[IDX_W-1:0];
+  wire event_in_underrun = (event_index <= LAST_INDEX) ? in_underrun_reg[event_index] : 1'b0;
   wire assist_restart_valid;
   wire clear_underrun_valid;
   wire clear_mismatch_valid;
@@ -157,7 +161,7 @@ module cpg_loop #(
         mode_reg[c] <= `CPG_MODE_OFF;
       end
     end else begin
-      irq_underrun_reg <= underrun_valid && !in_underrun_reg[event_channel[IDX_W-1:0]];
+      irq_underrun_reg <= underrun_valid && !event_in_underrun;
       irq_mismatch_reg <= mismatch_valid;
       for (c = 0; c < NUM_CH; c = c + 1) begin
         // commands

@@ -48,6 +48,8 @@ module cpg_loop_assist #(
   localparam IW = `CPG_LOOP_WORD_IDX_W;
   localparam DW = `CPG_AXI_DATA_W;
   localparam IDX_W = $clog2(NUM_CH);
+  localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
+  localparam [IDX_W-1:0] LAST_INDEX = LAST_CH_WORD[IDX_W-1:0];
 
   localparam [1:0] FETCH_IDLE = 2'd0;
   localparam [1:0] FETCH_PICK = 2'd1;
@@ -72,9 +74,9 @@ module cpg_loop_assist #(
   // Lookup, first cycle: drop words older than the symbol's word
   wire [IW-1:0] word = lookup_symbol[`CPG_LOOP_SYM_W-1:7];
   wire [IDX_W-1:0] look_slot = lookup_channel[IDX_W-1:0];
-  wire [1:0] look_count = count_reg[look_slot];
-  wire look_head = head_reg[look_slot];
-  wire [IW-1:0] look_index = index_reg[look_slot];
+  wire [1:0] look_count = (look_slot <= LAST_INDEX) ? count_reg[look_slot] : 2'd0;
+  wire look_head = (look_slot <= LAST_INDEX) ? head_reg[look_slot] : 1'b0;
+  wire [IW-1:0] look_index = (look_slot <= LAST_INDEX) ? index_reg[look_slot] : {IW{1'b0}};
   wire [IW-1:0] ahead = word - look_index;
   wire behind = (word < look_index);
   wire [     1:0] drop = behind ? 2'd0 : (ahead >= {{(IW - 2) {1'b0}}, look_count}) ? look_count :
@@ -145,6 +147,9 @@ module cpg_loop_assist #(
 
   // Fetcher
   wire [IDX_W-1:0] fetch_index = fetch_channel_reg[IDX_W-1:0];
+  wire [1:0] fetch_count = (fetch_index <= LAST_INDEX) ? count_reg[fetch_index] : 2'd0;
+  wire fetch_head = (fetch_index <= LAST_INDEX) ? head_reg[fetch_index] : 1'b0;
+  wire fetch_want = (fetch_index <= LAST_INDEX) ? want[fetch_index] : 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -166,11 +171,11 @@ module cpg_loop_assist #(
         end
         FETCH_PICK: begin
           // The room is read one cycle after the choice, so a lookup in between is seen
-          fetch_count_reg   <= 2'd2 - count_reg[fetch_index];
-          fetch_slot_reg    <= head_reg[fetch_index] ^ count_reg[fetch_index][0];
+          fetch_count_reg   <= 2'd2 - fetch_count;
+          fetch_slot_reg    <= fetch_head ^ fetch_count[0];
           fetch_flushed_reg <= 1'b0;
           fetch_beat_reg    <= 1'b0;
-          if (want[fetch_index] && !(flush_valid && flush_channel == fetch_channel_reg)) begin
+          if (fetch_want && !(flush_valid && flush_channel == fetch_channel_reg)) begin
             fetch_state_reg <= FETCH_REQ;
           end else begin
             fetch_state_reg <= FETCH_IDLE;

@@ -73,6 +73,8 @@ module cpg_loop_intake #(
   localparam BINS = `CPG_LOOP_HIST_BINS;
   localparam HW = `CPG_LOOP_HIST_W;
   localparam IDX_W = $clog2(NUM_CH);
+  localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
+  localparam [IDX_W-1:0] LAST_INDEX = LAST_CH_WORD[IDX_W-1:0];
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_CHECK = 3'd1;
@@ -142,8 +144,20 @@ module cpg_loop_intake #(
   reg killed_reg;
   wire [IDX_W-1:0] index = channel_reg[IDX_W-1:0];
 
-  wire [31:0] assist_start_ch = assist_start[index*32+:32];
-  wire assisted = assist_en[index] && (period_reg >= assist_start_ch);
+  // Channel inputs and flags padded with zeros to every index, so that no read
+  // by index passes their end
+  localparam SPAN = 1 << IDX_W;
+  localparam PAD = SPAN - NUM_CH;
+  wire [32*SPAN-1:0] assist_start_by_index = {{(32 * PAD) {1'b0}}, assist_start};
+  wire [SPAN-1:0] assist_en_by_index = {{PAD{1'b0}}, assist_en};
+  wire [LW*SPAN-1:0] int_len_by_index = {{(LW * PAD) {1'b0}}, int_len};
+  wire [LW*SPAN-1:0] sym_len_by_index = {{(LW * PAD) {1'b0}}, sym_len};
+  wire [SPAN-1:0] active_by_index = {{PAD{1'b0}}, active};
+  wire [`CPG_RUN_W*SPAN-1:0] run_by_index = {{(`CPG_RUN_W * PAD) {1'b0}}, run};
+  wire [SPAN-1:0] fallback_by_index = {{PAD{1'b0}}, fallback};
+
+  wire [31:0] assist_start_ch = assist_start_by_index[index*32+:32];
+  wire assisted = assist_en_by_index[index] && (period_reg >= assist_start_ch);
   wire [31:0] since_start = period_reg - assist_start_ch;
   wire channel_ok = (channel_reg < NUM_CH);
   wire current;
@@ -165,13 +179,15 @@ module cpg_loop_intake #(
     end
   endfunction
 
-  wire [    LW-1:0] int_length = clamp_length(int_len[index*LW+:LW]);
-  wire [    LW-1:0] sym_length = clamp_length(sym_len[index*LW+:LW]);
+  wire [    LW-1:0] int_length = clamp_length(int_len_by_index[index*LW+:LW]);
+  wire [    LW-1:0] sym_length = clamp_length(sym_len_by_index[index*LW+:LW]);
 
   // Per-channel flags kept in flops
   reg  [NUM_CH-1:0] fresh_reg;
   reg  [NUM_CH-1:0] bit_sync_reg;
-  reg  [       4:0] edge_reg                                         [0:NUM_CH-1];
+  wire              index_synced = (index <= LAST_INDEX) ? bit_sync_reg[index] : 1'b0;
+  reg  [       4:0] edge_reg                                                          [0:NUM_CH-1];
+  wire [       4:0] index_edge = (index <= LAST_INDEX) ? edge_reg[index] : 5'd0;
 
   // Dividers: symbol of the stream, position in the integration, histogram bin
   reg               divide_start;
@@ -193,8 +209,8 @@ module cpg_loop_intake #(
   always @(*) begin
     if (assisted) begin
       reference = {1'b0, since_start};
-    end else if (bit_sync_reg[index]) begin
-      reference = {1'b0, period_reg} + 33'd20 - {28'd0, edge_reg[index]};
+    end else if (index_synced) begin
+      reference = {1'b0, period_reg} + 33'd20 - {28'd0, index_edge};
     end else begin
       reference = {1'b0, period_reg};
     end
@@ -305,7 +321,8 @@ module cpg_loop_intake #(
       (state_now[`CPG_LOOP_IST_SIGN_PERIOD] == period_reg - 32'd1) &&
       (state_now[`CPG_LOOP_IST_SIGN] != sign_now);
   wire [HW-1:0] threshold = (bs_thresh == 8'd0) ? 8'd1 : bs_thresh;
-  wire searching = !bit_sync_reg[index];
+  wire [HW*32-1:0] hist_by_bin = {{(HW * (32 - BINS)) {1'b0}}, hist_now};
+  wire searching = !index_synced;
   reg [HW*BINS-1:0] hist_new;
   reg others_low;
   reg declare;
@@ -315,7 +332,7 @@ module cpg_loop_intake #(
     hist_new   = hist_now;
     others_low = 1'b1;
     declare    = 1'b0;
-    bin_count  = hist_now[bin*HW+:HW] + 8'd1;
+    bin_count  = hist_by_bin[bin*HW+:HW] + 8'd1;
     for (k = 0; k < BINS; k = k + 1) begin
       if (k[4:0] != bin && hist_now[k*HW+:HW] > (threshold >> 1)) begin
         others_low = 1'b0;
@@ -424,9 +441,9 @@ module cpg_loop_intake #(
     end
     if (state_reg == ST_CHECK) begin
       assisted_reg   <= assisted;
-      fallback_reg   <= fallback[index];
+      fallback_reg   <= fallback_by_index[index];
       length_reg     <= int_length;
-      fresh_used_reg <= fresh_reg[index];
+      fresh_used_reg <= (index <= LAST_INDEX) ? fresh_reg[index] : 1'b0;
       found_reg      <= 1'b0;
       sign_bit_reg   <= 1'b0;
     end
@@ -443,7 +460,7 @@ module cpg_loop_intake #(
       declare_reg <= searching && declare;
       bin_reg <= bin;
       record_reg <= {
-        bit_sync_reg[index] || declare,
+        index_synced || declare,
         underrun_new,
         wiped_new,
         block_reg + 32'd2,
@@ -502,7 +519,8 @@ module cpg_loop_intake #(
   assign event_channel = channel_reg;
 
   // Counter events
-  assign current = channel_ok && active[index] && (run[index*`CPG_RUN_W+:`CPG_RUN_W] == run_reg);
+  assign current = channel_ok && active_by_index[index] &&
+      (run_by_index[index*`CPG_RUN_W+:`CPG_RUN_W] == run_reg);
 
   assign count_dump = (grant != {NL{1'b0}});
   assign count_stale = (state_reg == ST_CHECK) && !current;

@@ -64,6 +64,10 @@ module cpg_loop_integ #(
   localparam MW = `CPG_LOOP_MAG_W;
   localparam PW = `CPG_LOOP_POW_W;
   localparam IDX_W = $clog2(NUM_CH);
+  localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
+  localparam [IDX_W-1:0] LAST_INDEX = LAST_CH_WORD[IDX_W-1:0];
+  localparam SPAN = 1 << IDX_W;
+  localparam PAD = SPAN - NUM_CH;
   localparam LAST_STEP = 6'd46;
 
   // Schedule
@@ -95,8 +99,15 @@ module cpg_loop_integ #(
   wire wiped = rec_reg[`CPG_LOOP_REC_WIPED];
 
   wire [IDX_W-1:0] index = channel[IDX_W-1:0];
-  wire          current = (channel < NUM_CH) && active[index] &&
-      (run[index*`CPG_RUN_W+:`CPG_RUN_W] == rec_reg[`CPG_LOOP_REC_RUN]);
+
+  // Channel inputs padded with zeros to every index, so that no read by index
+  // passes their end
+  wire [SPAN-1:0] active_by_index = {{PAD{1'b0}}, active};
+  wire [`CPG_RUN_W*SPAN-1:0] run_by_index = {{(`CPG_RUN_W * PAD) {1'b0}}, run};
+  wire [`CPG_MODE_W*SPAN-1:0] mode_by_index = {{(`CPG_MODE_W * PAD) {1'b0}}, mode};
+  wire [SPAN-1:0] fallback_by_index = {{PAD{1'b0}}, fallback};
+  wire          current = (channel < NUM_CH) && active_by_index[index] &&
+      (run_by_index[index*`CPG_RUN_W+:`CPG_RUN_W] == rec_reg[`CPG_LOOP_REC_RUN]);
   wire hit = ((start_valid || stop_valid) && command_channel == channel) || time_break;
 
   // Sequencer
@@ -181,7 +192,7 @@ module cpg_loop_integ #(
 
   always @(posedge clk) begin
     if (at_step_0) begin
-      fresh_used_reg <= fresh_reg[index];
+      fresh_used_reg <= (index <= LAST_INDEX) ? fresh_reg[index] : 1'b0;
     end
     if (busy_reg && step_reg == 6'd1) begin
       old_reg <= fresh_used_reg ? {`CPG_LOOP_GST_W{1'b0}} : state_read;
@@ -198,7 +209,7 @@ module cpg_loop_integ #(
 
   always @(posedge clk) begin
     if (at_step_0) begin
-      mode_reg <= mode[index*`CPG_MODE_W+:`CPG_MODE_W];
+      mode_reg <= mode_by_index[index*`CPG_MODE_W+:`CPG_MODE_W];
     end
   end
 
@@ -711,7 +722,7 @@ module cpg_loop_integ #(
     8'd0,
     !wiped,
     rec_reg[`CPG_LOOP_REC_UNDERRUN],
-    fallback[index] || fire,
+    fallback_by_index[index] || fire,
     lost,
     rec_reg[`CPG_LOOP_REC_BIT_SYNC],
     locks_new[2],

@@ -70,6 +70,9 @@ module cpg_loop_regs #(
   localparam LW = `CPG_LOOP_LEN_W;
   localparam NCNT = `CPG_LOOP_NUM_COUNTERS;
   localparam IDX_W = $clog2(NUM_CH);
+  localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
+  localparam [IDX_W-1:0] LAST_INDEX = LAST_CH_WORD[IDX_W-1:0];
+  localparam SPAN = 1 << IDX_W;
 
   localparam [1:0] RSP_IDLE = 2'd0;
   localparam [1:0] RSP_READY = 2'd1;
@@ -170,23 +173,34 @@ module cpg_loop_regs #(
     endcase
   end
 
+  // Status fields padded with zeros to every index, so that no read by index
+  // passes their end
+  wire [`CPG_MODE_W*SPAN-1:0] mode_by_index = {{(`CPG_MODE_W * (SPAN - NUM_CH)) {1'b0}}, mode};
+  wire [`CPG_RUN_W*SPAN-1:0] run_by_index = {{(`CPG_RUN_W * (SPAN - NUM_CH)) {1'b0}}, run};
+  wire [5*SPAN-1:0] bit_edge_by_index = {{(5 * (SPAN - NUM_CH)) {1'b0}}, bit_edge};
+
   always @(*) begin
     channel_read = 32'd0;
     case (word)
       `CPG_LOOP_CH_CTRL: begin
-        channel_read[`CPG_LOOP_CTRL_INT_LEN]   = int_len_reg[index];
-        channel_read[`CPG_LOOP_CTRL_SYM_LEN]   = sym_len_reg[index];
-        channel_read[`CPG_LOOP_CTRL_ASSIST_EN] = assist_en_reg[index];
+        channel_read[`CPG_LOOP_CTRL_INT_LEN] =
+            (index <= LAST_INDEX) ? int_len_reg[index] : {LW{1'b0}};
+        channel_read[`CPG_LOOP_CTRL_SYM_LEN] =
+            (index <= LAST_INDEX) ? sym_len_reg[index] : {LW{1'b0}};
+        channel_read[`CPG_LOOP_CTRL_ASSIST_EN] =
+            (index <= LAST_INDEX) ? assist_en_reg[index] : 1'b0;
       end
-      `CPG_LOOP_CH_ASSIST_START: channel_read = assist_start_reg[index];
+      `CPG_LOOP_CH_ASSIST_START:
+      channel_read = (index <= LAST_INDEX) ? assist_start_reg[index] : 32'd0;
       default: begin
-        channel_read[0]                         = active[index];
-        channel_read[2:1]                       = mode[index*`CPG_MODE_W+:`CPG_MODE_W];
-        channel_read[15:8]                      = run[index*`CPG_RUN_W+:`CPG_RUN_W];
-        channel_read[16]                        = bit_sync[index];
-        channel_read[21:17]                     = bit_edge[index*5+:5];
-        channel_read[`CPG_LOOP_STATUS_UNDERRUN] = underrun_sticky[index];
-        channel_read[`CPG_LOOP_STATUS_MISMATCH] = fallback[index];
+        channel_read[0] = (index <= LAST_INDEX) ? active[index] : 1'b0;
+        channel_read[2:1] = mode_by_index[index*`CPG_MODE_W+:`CPG_MODE_W];
+        channel_read[15:8] = run_by_index[index*`CPG_RUN_W+:`CPG_RUN_W];
+        channel_read[16] = (index <= LAST_INDEX) ? bit_sync[index] : 1'b0;
+        channel_read[21:17] = bit_edge_by_index[index*5+:5];
+        channel_read[`CPG_LOOP_STATUS_UNDERRUN] =
+            (index <= LAST_INDEX) ? underrun_sticky[index] : 1'b0;
+        channel_read[`CPG_LOOP_STATUS_MISMATCH] = (index <= LAST_INDEX) ? fallback[index] : 1'b0;
       end
     endcase
   end
@@ -312,7 +326,7 @@ module cpg_loop_regs #(
               rsp_state_reg <= RSP_CFG;
             end else if (is_lstat) begin
               rsp_state_reg       <= RSP_LSTAT;
-              lstat_seen_read_reg <= lstat_seen_reg[index];
+              lstat_seen_read_reg <= (index <= LAST_INDEX) ? lstat_seen_reg[index] : 1'b0;
             end else begin
               rsp_state_reg <= RSP_READY;
               rsp_data_reg  <= channel_region ? channel_read : global_read;
@@ -377,7 +391,8 @@ module cpg_loop_regs #(
       (rsp_state_reg == RSP_IDLE);
 
   assign assist_restart_valid = channel_write && (word == `CPG_LOOP_CH_CTRL) &&
-      reg_req_wdata[`CPG_LOOP_CTRL_ASSIST_EN] && !assist_en_reg[index];
+      reg_req_wdata[`CPG_LOOP_CTRL_ASSIST_EN] &&
+      !((index <= LAST_INDEX) ? assist_en_reg[index] : 1'b0);
   assign clear_underrun_valid = channel_write && (word == `CPG_LOOP_CH_STATUS) &&
       reg_req_wdata[`CPG_LOOP_STATUS_UNDERRUN];
   assign clear_mismatch_valid = channel_write && (word == `CPG_LOOP_CH_STATUS) &&

@@ -42,6 +42,7 @@ module cpg_meas_snap #(
   localparam INDEX_W = $clog2(NUM_CH);
   localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
   localparam [`CPG_CH_W-1:0] LAST_CH = LAST_CH_WORD[`CPG_CH_W-1:0];
+  localparam [INDEX_W-1:0] LAST_INDEX = LAST_CH_WORD[INDEX_W-1:0];
   localparam [31:0] BUFFER1_BASE_WORD = NUM_CH;
   localparam [ADDR_W-1:0] BUFFER1_BASE = BUFFER1_BASE_WORD[ADDR_W-1:0];
   localparam STATUS_W = 24;
@@ -145,7 +146,7 @@ module cpg_meas_snap #(
       discard_reg  <= s1_valid_reg && !s1_keep;
       if (s1_keep) begin
         s2_buffer_reg      <= !match0;
-        s2_status_seen_reg <= status_seen_reg[s1_index];
+        s2_status_seen_reg <= (s1_index <= LAST_INDEX) ? status_seen_reg[s1_index] : 1'b0;
         s2_channel_reg     <= s1_channel;
         s2_flags_reg       <= s1_flags[`CPG_SFLAG_LATE_CORR:`CPG_SFLAG_VALID];
         s2_fields_reg      <= s1_data_reg[255:48];

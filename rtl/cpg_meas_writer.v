@@ -53,6 +53,8 @@ module cpg_meas_writer #(
   localparam [`CPG_WR_BEATS_W-1:0] BEATS_FIELD = BEATS[`CPG_WR_BEATS_W-1:0];
   localparam [7:0] LAST_BEAT = LAST_BEAT_WORD[7:0];
   localparam [7:0] ENTRY_COUNT = NUM_CH_WORD[7:0];
+  localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
+  localparam [INDEX_W-1:0] LAST_INDEX = LAST_CH_WORD[INDEX_W-1:0];
   localparam [ADDR_W-1:0] BUFFER1_BASE = NUM_CH_WORD[ADDR_W-1:0];
   localparam FIFO_DEPTH = 4;
   localparam [3:0] FIFO_LEVELS = FIFO_DEPTH;
@@ -178,10 +180,13 @@ module cpg_meas_writer #(
   wire [`CPG_AXI_DATA_W-1:0] empty_upper = {8'd0, {2'b00, stage_channel_reg}, 112'd0};
   reg [`CPG_AXI_DATA_W-1:0] stage_beat;
 
+  wire [INDEX_W-1:0] stage_index = stage_channel_reg[INDEX_W-1:0];
+  wire stage_entry = (stage_index <= LAST_INDEX) ? entry_mask[stage_index] : 1'b0;
+
   always @* begin
     if (stage_header_reg) begin
       stage_beat = stage_upper_reg ? header_beat1 : header_beat0;
-    end else if (entry_mask[stage_channel_reg[INDEX_W-1:0]]) begin
+    end else if (stage_entry) begin
       stage_beat = stage_upper_reg ? ram_rd_data[255:128] : ram_rd_data[127:0];
     end else begin
       stage_beat = stage_upper_reg ? empty_upper : {`CPG_AXI_DATA_W{1'b0}};
