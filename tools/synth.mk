@@ -9,6 +9,7 @@ SYN_UNIT_L5    ?= 1
 SYN_PATHS      ?= 5
 SYN_MACRO_BITS ?= 4096
 SYN_EFFORT     ?= medium
+SYN_STAGES     ?= 0
 
 # Units read their top's file and take the other modules from the rtl folder.
 # The builds read their file lists exactly, unless SYN_TOP_FROM_RTL is 1.
@@ -27,7 +28,7 @@ SYN_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYN_RUN = gatesyn tools/synth.tcl threads=$(SYN_THREADS) effort=$(SYN_EFFORT) sdc=$(SYN_SDC) \
           paths=$(SYN_PATHS) macro_bits=$(SYN_MACRO_BITS) libs="$(SYN_LIBS)" lefs="$(SYN_LEFS)" \
-          dont_use="$(SYN_DONT_USE)"
+          dont_use="$(SYN_DONT_USE)" stages=$(SYN_STAGES)
 
 SYN_HEADER = top\tstatus\tcells\tregisters\tarea_um2\tmacros\tslack_ps\tslack_ideal_ps\ttns_ideal_ps\tlatest_start\tlatest_end
 
@@ -101,3 +102,108 @@ synth:
 	@$(foreach b,$(SYN_TOPS),$(call syn_one,$(call syn_top_name,$(b)),$(call syn_top_dir,$(b)),\
 	  rtl=$(SYN_OUT)/top/rtl $(call syn_top_list,$(b)));)
 	@$(call syn_table,$(SYN_TOP_DIRS),$(SYN_OUT)/top/summary.tsv)
+
+# Netlist checks (Poppy) of the builds that make synth left in SYN_OUT
+#
+# Each build's netlist runs the smoke test of tb_top with the platform's cell
+# models, its black-boxed arrays simulated by the RAM wrappers, and tb_reset_x,
+# which starts from x and expects every control output known after reset. The
+# bound checkers are left out, since the modules they bind to are flattened.
+# Not part of make ci.
+SYN_CELL_MODELS ?= $(wildcard $(SYN_PLATFORM)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+                   $(SYN_PLATFORM)/verilog/stdcell/empty.v
+SYN_NETLIST_SIM  = poppy sim --timescale 1ns/1ps -nospecify
+SYN_SMOKE_ARGS_cpg_top_l1   = --seed 1 +test=smoke +reset_sync_edges=2 \
+                              --two-state=random:11 --two-state-module cpg_top_l1
+SYN_SMOKE_ARGS_cpg_top_l1l5 = --seed 2 +test=smoke +reset_sync_edges=2 \
+                              --two-state=random:12 --two-state-module cpg_top_l1l5
+SYN_DEFINE_cpg_top_l1l5     = +define+CPG_L1L5
+
+# One run: $(call syn_sim_one,top,name,tb top,arguments)
+define syn_sim_one
+dir=$(SYN_OUT)/top/$(1)/sim; \
+$(SYN_NETLIST_SIM) -F $$dir/netlist.f --top $(3) $(4) > $$dir/$(2).log 2>&1; \
+status=$$?; \
+if [ $$status -eq 0 ] && grep -q '^RESULT: PASS' $$dir/$(2).log && \
+   ! grep -Eq '^(ERROR|FATAL):|^RESULT: FAIL' $$dir/$(2).log; then result=PASS; else result=FAIL; fi; \
+printf '%s\t%s\t%s\t%s\n' $$result $(1) $(2) $$dir/$(2).log >> $(SYN_OUT)/top/netlist_checks.tsv
+endef
+
+.PHONY: synth-netlist-check
+synth-netlist-check:
+	@rm -f $(SYN_OUT)/top/netlist_checks.tsv; mkdir -p $(SYN_OUT)/top
+	@$(foreach b,$(SYN_TOPS),\
+	  top=$(call syn_top_name,$(b)); dir=$(SYN_OUT)/top/$$top; \
+	  if [ ! -s $$dir/netlist.v ]; then \
+	    printf 'FAIL\t%s\tnetlist\t%s is missing, run make synth\n' $$top $$dir/netlist.v \
+	      >> $(SYN_OUT)/top/netlist_checks.tsv; \
+	  else \
+	    mkdir -p $$dir/sim && \
+	    python3 tools/netlist_macros.py $$dir/macros.txt rtl $$dir/sim/macros.v && \
+	    { echo "$(SYN_DEFINE_$(call syn_top_name,$(b)))"; echo "+incdir+$(CURDIR)/rtl"; \
+	      echo $(CURDIR)/$$dir/netlist.v; echo $(CURDIR)/$$dir/sim/macros.v; \
+	      echo $(CURDIR)/rtl/cpg_ram_sp.v; echo $(CURDIR)/rtl/cpg_ram_1r1w.v; \
+	      for f in $(SYN_CELL_MODELS); do echo $$f; done; \
+	      for f in dv/tb/cpg_tb_axil_master.sv dv/tb/cpg_tb_axi_mem.sv dv/tb/cpg_tb_band.sv \
+	               dv/tb/tb_top.sv dv/tb/tb_reset_x.sv; do echo $(CURDIR)/$$f; done; \
+	    } > $$dir/sim/netlist.f; \
+	    echo "== netlist simulation of $$top"; \
+	    $(call syn_sim_one,$(call syn_top_name,$(b)),smoke,tb_top,$(SYN_SMOKE_ARGS_$(call syn_top_name,$(b)))); \
+	    $(call syn_sim_one,$(call syn_top_name,$(b)),reset_x,tb_reset_x,--seed 1); \
+	  fi;)
+	@column -t -s "$$(printf '\t')" $(SYN_OUT)/top/netlist_checks.tsv
+	@failed=$$(grep -vc '^PASS' $(SYN_OUT)/top/netlist_checks.tsv); \
+	if [ $$failed -ne 0 ]; then echo "$$failed netlist checks failed"; exit 1; fi
+
+# Equivalence (eqcheck) of each unit's netlist with its RTL, after
+# make synth-units SYN_STAGES=1. The reference is written from the same copy of
+# the RTL and the same RAM stand-in, so the black-boxed arrays are compared at
+# their pins. Only exit 0 passes. Not part of make ci.
+SYN_EQ_WALL ?= 1200
+SYN_EQ_OUT   = $(SYN_OUT)/eqcheck
+
+define syn_eq_one
+job=$(SYN_EQ_OUT)/$(1); unit=$(SYN_OUT)/units/$(1); \
+rm -rf $$job; mkdir -p $$job/in; \
+echo "== equivalence of $(1)"; \
+if [ ! -s $$unit/netlist.v ] || [ ! -d $$unit/stages ]; then \
+  printf 'FAIL\t%s\tno netlist or stages in %s, run make synth-units SYN_STAGES=1\n' $(1) $$unit \
+    >> $(SYN_EQ_OUT)/summary.tsv; \
+else \
+  rtl=$(SYN_OUT)/units/rtl; \
+  gatesyn ref --top $(1) -G L5_EN=$(SYN_UNIT_L5) -I $$rtl -y $$rtl --blackbox cpg_ram_sp_macro \
+    --blackbox cpg_ram_1r1w_macro --boxes-by-parameters --ignore-assertions -o $$job/in/ref.v \
+    --findings $$job/in/findings.txt $$rtl/$(1).v $$unit/ram/*.v > $$job/ref.log 2>&1; \
+  cp $$unit/netlist.v $$job/in/net.v; cp -r $$unit/stages $$job/in/stages; \
+  clocks="'clk'"; rule=""; \
+  if grep -q '^ *input fe_clk;' $$job/in/net.v; then clocks="'clk', 'fe_clk'"; rule="control_rule: off"; fi; \
+  { echo "input_paths:"; \
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+    echo "verilog_design1_top: '$(1)'"; \
+    echo "verilog_design2_top: '$(1)'"; \
+    echo "liberty_files: [$(foreach l,$(SYN_LIBS),'$(l)',)]" | sed 's/,]/]/'; \
+    echo "mode: replace"; \
+    echo "golden_x: free"; \
+    echo "coarse_cells: true"; \
+    echo "clock: [$$clocks]"; \
+    if [ -n "$$rule" ]; then echo "$$rule"; fi; \
+    echo "hints: ['in/stages']"; \
+    echo "report_json: 'report.json'"; \
+    echo "log_file: 'eqcheck.log'"; \
+    echo "budget_wall_s: $(SYN_EQ_WALL)"; \
+  } > $$job/job.yaml; \
+  ( cd $$job && eqcheck --config job.yaml > run.log 2>&1 ); status=$$?; \
+  verdict=$$(grep -o 'Verdict: .*' $$job/run.log | tail -1 | cut -c1-150); \
+  if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+  printf '%s\t%s\texit %s\t%s\n' $$result $(1) $$status "$$verdict" >> $(SYN_EQ_OUT)/summary.tsv; \
+fi
+endef
+
+.PHONY: synth-eqcheck
+synth-eqcheck:
+	@mkdir -p $(SYN_EQ_OUT); rm -f $(SYN_EQ_OUT)/summary.tsv
+	@$(foreach u,$(SYN_UNITS),$(call syn_eq_one,$(u));)
+	@cat $(SYN_EQ_OUT)/summary.tsv
+	@failed=$$(grep -vc '^PASS' $(SYN_EQ_OUT)/summary.tsv); \
+	if [ $$failed -ne 0 ]; then echo "$$failed of $(words $(SYN_UNITS)) units not proved"; exit 1; fi

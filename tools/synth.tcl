@@ -15,6 +15,7 @@ array set arg {
   effort     medium
   macro_bits 4096
   paths      5
+  stages     0
 }
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value] || ![info exists arg($name)]} {
@@ -189,7 +190,12 @@ if {[catch {read_sdc $arg(sdc)} message]} {
   give_up "constraints failed" $message
 }
 
-if {[catch {synthesize -effort $arg(effort)} message]} {
+# The inner stages guide the equivalence checker (make synth-eqcheck)
+set stage_options {}
+if {$arg(stages)} {
+  lappend stage_options -stages [file join $arg(out) stages]
+}
+if {[catch {synthesize -effort $arg(effort) {*}$stage_options} message]} {
   give_up "synthesis failed" $message
 }
 
