@@ -243,7 +243,12 @@ module cpg_acqmf_slot #(
   reg seg_calc_reg;
   reg seg_clamp_reg;
   reg [63:0] seg_switch_reg;
-  reg [63:0] seg_diff_reg;
+  reg [31:0] seg_low_reg;
+  reg seg_borrow_reg;
+  reg [31:0] seg_high_reg;
+  reg [31:0] seg_high_less_reg;
+  wire [32:0] seg_low_diff = {1'b0, seg_switch_reg[31:0]} - {1'b0, start_index[31:0]};
+  wire [31:0] seg_high = seg_borrow_reg ? seg_high_less_reg : seg_high_reg;
 
   wire searching = (state_reg == `CPG_ASTATE_ARM) || (state_reg == `CPG_ASTATE_WAIT) ||
       (state_reg == `CPG_ASTATE_SAMPLE);
@@ -343,17 +348,22 @@ module cpg_acqmf_slot #(
       end
     end
 
-    // switch offset, subtract and clamp in separate cycles
+    // Switch offset, subtract and clamp in separate cycles. The subtract
+    // forms the low half and both choices of the high half, and the clamp
+    // takes the high half by the borrow.
     if (seg_calc_reg) begin
-      seg_diff_reg <= seg_switch_reg - start_index;
+      seg_low_reg       <= seg_low_diff[31:0];
+      seg_borrow_reg    <= seg_low_diff[32];
+      seg_high_reg      <= seg_switch_reg[63:32] - start_index[63:32];
+      seg_high_less_reg <= seg_switch_reg[63:32] - start_index[63:32] - 32'd1;
     end
     if (seg_clamp_reg) begin
-      if (seg_diff_reg[63]) begin
+      if (seg_high[31]) begin
         seg_offset_reg <= 32'd0;
-      end else if (seg_diff_reg[63:32] != 32'd0) begin
+      end else if (seg_high != 32'd0) begin
         seg_offset_reg <= 32'hffff_ffff;
       end else begin
-        seg_offset_reg <= seg_diff_reg[31:0];
+        seg_offset_reg <= seg_low_reg;
       end
     end
   end

@@ -29,6 +29,7 @@ module cpg_acqpost_scan (
   reg scan_read_reg;
   reg scan_have_reg;
   reg [127:0] scan_data_reg;
+  reg [127:0] scan_cells_reg;
   reg [2:0] scan_step_reg;
   reg [12:0] scan_at_reg;
   reg scan_beat_reg;
@@ -60,13 +61,15 @@ module cpg_acqpost_scan (
         scan_last_reg <= (scan_word_reg == 13'h1fff);
       end
       if (scan_read_reg) begin
-        scan_have_reg <= 1'b1;
-        scan_data_reg <= read_data;
-        scan_beat_reg <= map_on;
-        scan_step_reg <= 3'd0;
+        scan_have_reg  <= 1'b1;
+        scan_data_reg  <= read_data;
+        scan_cells_reg <= read_data;
+        scan_beat_reg  <= map_on;
+        scan_step_reg  <= 3'd0;
       end else begin
         if (scan_cell_valid) begin
-          scan_step_reg <= scan_step_reg + 1'b1;
+          scan_step_reg  <= scan_step_reg + 1'b1;
+          scan_cells_reg <= {32'd0, scan_cells_reg[127:32]};
         end
         if (scan_beat_reg && beat_ready) begin
           scan_beat_reg <= 1'b0;
@@ -80,7 +83,8 @@ module cpg_acqpost_scan (
   end
 
   // one cell a cycle into the sum and the peak list
-  wire [31:0] cell_power = scan_data_reg[32*scan_step_reg[1:0]+:32];
+  // The cells of a word are shifted down, so the sum starts at a register
+  wire [31:0] cell_power = scan_cells_reg[31:0];
   wire [14:0] cell_index = {scan_at_reg, scan_step_reg[1:0]};
   reg  [ 8:0] above;
 

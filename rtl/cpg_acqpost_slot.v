@@ -217,6 +217,7 @@ module cpg_acqpost_slot (
   wire [47:0] bin_phase_sum;
   wire [47:0] chirp_phase_sum;
   wire [47:0] chirp_step_sum;
+  wire [63:0] drift_x_sum;
   wire [63:0] drift_y_sum;
   wire [63:0] drift_z_sum;
 
@@ -238,6 +239,13 @@ module cpg_acqpost_slot (
   wire [47:0] phase_row_sum;
   wire [63:0] delta_bin_sum;
   wire [63:0] delta_row_sum;
+
+  // Start values of a pass, -(x << 3) - (y << 1) as ~(x << 3) + ~(y << 1) + 2.
+  // The pass waits in P_WAIT until they are formed from the settled terms.
+  wire [47:0] phase_start;
+  wire [63:0] delta_start;
+  reg [1:0] wait_count_reg;
+  wire start_ready = (wait_count_reg == 2'd2);
 
   // group constants for the words it issues
   reg [15:0] tw_cos_reg;
@@ -314,7 +322,7 @@ module cpg_acqpost_slot (
             end
           end
           P_WAIT: begin
-            if (ps_full_reg != 2'd0) begin
+            if ((ps_full_reg != 2'd0) && start_ready) begin
               state_reg <= P_SETUP;
             end
           end
@@ -436,7 +444,7 @@ module cpg_acqpost_slot (
         k_reg         <= 7'd0;
         b_reg         <= b_reg + 1'b1;
         bin_phase_reg <= 48'd0;
-        drift_x_reg   <= drift_x_reg + drift_x_step_reg;
+        drift_x_reg   <= drift_x_sum;
         drift_y_reg   <= drift_y_sum;
         drift_z_reg   <= drift_z_sum;
       end else begin
@@ -453,6 +461,7 @@ module cpg_acqpost_slot (
       .clk(clk),
       .a  (bin_phase_reg),
       .b  (u_reg),
+      .c  (2'd0),
       .sum(bin_phase_sum)
   );
 
@@ -463,6 +472,7 @@ module cpg_acqpost_slot (
       .clk(clk),
       .a  (chirp_step_reg),
       .b  (rho_reg),
+      .c  (2'd0),
       .sum(chirp_step_sum)
   );
 
@@ -473,7 +483,19 @@ module cpg_acqpost_slot (
       .clk(clk),
       .a  (chirp_phase_reg),
       .b  (chirp_step_reg),
+      .c  (2'd0),
       .sum(chirp_phase_sum)
+  );
+
+  cpg_acqpost_sum #(
+      .WIDTH(64),
+      .LOW_W(32)
+  ) u_drift_x_sum (
+      .clk(clk),
+      .a  (drift_x_reg),
+      .b  (drift_x_step_reg),
+      .c  (2'd0),
+      .sum(drift_x_sum)
   );
 
   cpg_acqpost_sum #(
@@ -483,6 +505,7 @@ module cpg_acqpost_slot (
       .clk(clk),
       .a  (drift_y_reg),
       .b  (drift_z_reg),
+      .c  (2'd0),
       .sum(drift_y_sum)
   );
 
@@ -493,7 +516,30 @@ module cpg_acqpost_slot (
       .clk(clk),
       .a  (drift_z_reg),
       .b  (drift_z_step_reg),
+      .c  (2'd0),
       .sum(drift_z_sum)
+  );
+
+  cpg_acqpost_sum #(
+      .WIDTH(48),
+      .LOW_W(24)
+  ) u_phase_start (
+      .clk(clk),
+      .a  (~(bin_phase_reg << 3)),
+      .b  (~(chirp_phase_reg << 1)),
+      .c  (2'd2),
+      .sum(phase_start)
+  );
+
+  cpg_acqpost_sum #(
+      .WIDTH(64),
+      .LOW_W(32)
+  ) u_delta_start (
+      .clk(clk),
+      .a  (~(drift_x_reg << 3)),
+      .b  (~(drift_y_reg << 1)),
+      .c  (2'd2),
+      .sum(delta_start)
   );
 
   // Groups are at least 256 cycles apart, so these sums are ready at the
@@ -505,6 +551,7 @@ module cpg_acqpost_slot (
       .clk(clk),
       .a  (phase_reg),
       .b  (bin_phase_reg),
+      .c  (2'd0),
       .sum(phase_bin_sum)
   );
 
@@ -515,6 +562,7 @@ module cpg_acqpost_slot (
       .clk(clk),
       .a  (phase_row_reg),
       .b  (chirp_phase_reg),
+      .c  (2'd0),
       .sum(phase_row_sum)
   );
 
@@ -525,6 +573,7 @@ module cpg_acqpost_slot (
       .clk(clk),
       .a  (delta_reg),
       .b  (drift_x_reg),
+      .c  (2'd0),
       .sum(delta_bin_sum)
   );
 
@@ -535,18 +584,27 @@ module cpg_acqpost_slot (
       .clk(clk),
       .a  (delta_row_reg),
       .b  (drift_y_reg),
+      .c  (2'd0),
       .sum(delta_row_sum)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n || (state_reg != P_WAIT)) begin
+      wait_count_reg <= 2'd0;
+    end else if (!start_ready) begin
+      wait_count_reg <= wait_count_reg + 1'b1;
+    end
+  end
 
   // group sequence: d inner, r outer
   always @(posedge clk) begin
     if (state_reg == P_WAIT) begin
       rate_reg      <= 2'd0;
       bin_index_reg <= 4'd0;
-      phase_row_reg <= -(bin_phase_reg << 3) - (chirp_phase_reg << 1);
-      phase_reg     <= -(bin_phase_reg << 3) - (chirp_phase_reg << 1);
-      delta_row_reg <= -(drift_x_reg << 3) - (drift_y_reg << 1);
-      delta_reg     <= -(drift_x_reg << 3) - (drift_y_reg << 1);
+      phase_row_reg <= phase_start;
+      phase_reg     <= phase_start;
+      delta_row_reg <= delta_start;
+      delta_reg     <= delta_start;
     end
     if (state_reg == P_TABLE) begin
       tw_cos_reg <= table_cos;
