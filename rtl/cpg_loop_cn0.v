@@ -42,6 +42,14 @@ module cpg_loop_cn0 #(
   reg [PW-1:0] avg_n_reg;
   reg [PW-1:0] signal_reg;
   reg signal_ok_reg;
+  reg signal_borrow_reg;
+  reg signal_negative_reg;
+
+  // The signal power is formed in two halves, the low one in STEP_SIGNAL and
+  // the high one in STEP_LOG, so the logs take the noise power first.
+  wire [32:0] signal_low = {1'b0, avg_p_reg[31:0]} - {1'b0, avg_n_reg[31:0]};
+  wire [PW-32:0] signal_high = {1'b0, avg_p_reg[PW-1:32]} - {1'b0, avg_n_reg[PW-1:32]} -
+      {{(PW - 32) {1'b0}}, signal_borrow_reg};
 
   // Difference and shift, then the add, then the signal power
   always @(posedge clk) begin
@@ -54,8 +62,16 @@ module cpg_loop_cn0 #(
       avg_n_reg <= first ? power_n : avg_n_old + step_n_reg;
     end
     if (busy && step == STEP_SIGNAL) begin
-      signal_reg    <= avg_p_reg - avg_n_reg;
-      signal_ok_reg <= (avg_p_reg > avg_n_reg) && (avg_n_reg != {PW{1'b0}});
+      signal_reg[31:0]  <= signal_low[31:0];
+      signal_borrow_reg <= signal_low[32];
+    end
+    if (busy && step == STEP_LOG) begin
+      signal_reg[PW-1:32] <= signal_high[PW-33:0];
+      signal_negative_reg <= signal_high[PW-32];
+    end
+    if (busy && step == STEP_LOG + 6'd1) begin
+      signal_ok_reg <= !signal_negative_reg && (signal_reg != {PW{1'b0}}) &&
+          (avg_n_reg != {PW{1'b0}});
     end
   end
 
@@ -68,8 +84,8 @@ module cpg_loop_cn0 #(
 
   always @(*) begin
     case (step)
-      STEP_LOG: log_input = signal_reg;
-      STEP_LOG + 6'd1: log_input = avg_n_reg;
+      STEP_LOG: log_input = avg_n_reg;
+      STEP_LOG + 6'd1: log_input = signal_reg;
       default: log_input = {{(PW - `CPG_LOOP_LEN_W) {1'b0}}, length};
     endcase
   end
@@ -95,10 +111,10 @@ module cpg_loop_cn0 #(
   always @(posedge clk) begin
     if (busy) begin
       if (step == STEP_LOG + 6'd3) begin
-        log_signal_reg <= log_out;
+        log_noise_reg <= log_out;
       end
       if (step == STEP_LOG + 6'd4) begin
-        log_noise_reg <= log_out;
+        log_signal_reg <= log_out;
       end
       if (step == STEP_LOG + 6'd5) begin
         log_length_reg <= log_out;

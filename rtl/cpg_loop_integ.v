@@ -588,27 +588,36 @@ module cpg_loop_integ #(
   end
 
   // Terms: rounded and shifted two steps after each product
-  reg [ 5:0] shift_now;
+  reg [ 5:0] shift_now_reg;
   reg [ 5:0] shift_reg;
   reg [63:0] rounded_reg;
   reg [63:0] term_reg;
 
+  reg [ 5:0] shift_ahead;
+  reg [63:0] half_reg;
+
+  // The shift of each step is chosen one step ahead, together with its
+  // rounding half, so the rounding is a plain add behind the product. The
+  // step counter holds only at 0, 1 and past the last step, where the table
+  // gives shift_reg_di on both sides.
   always @(*) begin
     case (step_reg)
-      STEP_FILTER + 6'd4: shift_now = shift_reg_pp;
-      STEP_FILTER + 6'd5: shift_now = shift_reg_pi;
-      STEP_FILTER + 6'd6: shift_now = shift_reg_ff;
-      STEP_FILTER + 6'd7: shift_now = shift_reg_pr;
-      STEP_FILTER + 6'd8: shift_now = shift_reg_fr;
-      STEP_FILTER + 6'd9: shift_now = shift_reg_dp;
-      default: shift_now = shift_reg_di;
+      STEP_FILTER + 6'd3: shift_ahead = shift_reg_pp;
+      STEP_FILTER + 6'd4: shift_ahead = shift_reg_pi;
+      STEP_FILTER + 6'd5: shift_ahead = shift_reg_ff;
+      STEP_FILTER + 6'd6: shift_ahead = shift_reg_pr;
+      STEP_FILTER + 6'd7: shift_ahead = shift_reg_fr;
+      STEP_FILTER + 6'd8: shift_ahead = shift_reg_dp;
+      default: shift_ahead = shift_reg_di;
     endcase
   end
 
   always @(posedge clk) begin
-    shift_reg   <= shift_now;
-    rounded_reg <= (shift_now == 6'd0) ? product : product + (64'd1 << (shift_now - 6'd1));
-    term_reg    <= $signed(rounded_reg) >>> shift_reg;
+    shift_now_reg <= shift_ahead;
+    half_reg      <= (shift_ahead == 6'd0) ? 64'd0 : (64'd1 << (shift_ahead - 6'd1));
+    shift_reg     <= shift_now_reg;
+    rounded_reg   <= product + half_reg;
+    term_reg      <= $signed(rounded_reg) >>> shift_reg;
   end
 
   // Sums of terms

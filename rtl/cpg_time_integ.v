@@ -43,6 +43,7 @@ module cpg_time_integ (
   localparam TW = `CPG_TIME_SEC_W;
 
   reg  [`CPG_COUNT_W-1:0] count_reg;
+  reg  [            31:0] high_next_reg;
   reg                     valid_reg;
   reg  [          TW-1:0] sec_reg;
   reg  [          SW-1:0] sub_reg;
@@ -52,10 +53,6 @@ module cpg_time_integ (
   reg                     due_reg;
   reg                     changed_reg;
   reg                     stepped_reg;
-
-  wire [          SW-1:0] inc;
-  wire [          SW-1:0] inc_less;
-  wire [          SW-1:0] inc_room;
   wire [          TW-1:0] inc_sec;
   wire                    wrap;
   wire [          SW-1:0] sub_plain;
@@ -66,24 +63,34 @@ module cpg_time_integ (
   wire                    apply_step;
 
   // increment for this advance
-  assign apply_set   = advance & due_reg & change_is_set;
-  assign apply_step  = advance & due_reg & !change_is_set;
+  assign apply_set  = advance & due_reg & change_is_set;
+  assign apply_step = advance & due_reg & !change_is_set;
+  assign inc_sec    = due_reg ? change_sec : {TW{1'b0}};
 
-  assign inc         = due_reg ? change_sub : rate_reg;
-  assign inc_less    = due_reg ? change_sub_less : rate_less_reg;
-  assign inc_room    = due_reg ? change_sub_room : rate_room_reg;
-  assign inc_sec     = due_reg ? change_sec : {TW{1'b0}};
+  // The high half of the count takes its carry from a register that holds it
+  // plus one, so an advance is a 32-bit increment.
+  wire [  32:0] low_next = {1'b0, count_reg[31:0]} + 33'd1;
 
-  // T + inc, with the wrap chosen from the registered state
-  assign wrap        = (sub_reg >= inc_room);
-  assign sub_plain   = sub_reg + inc;
-  assign sub_wrapped = sub_reg + inc_less;
+  // T + inc, with the wrap chosen from the registered state. The sums are
+  // formed for both increments and chosen by the due flag afterwards, so the
+  // wide fan-out of the flag runs beside the adders.
+  wire          wrap_rate = (sub_reg >= rate_room_reg);
+  wire          wrap_change = (sub_reg >= change_sub_room);
+  wire [SW-1:0] plain_rate = sub_reg + rate_reg;
+  wire [SW-1:0] plain_change = sub_reg + change_sub;
+  wire [SW-1:0] wrapped_rate = sub_reg + rate_less_reg;
+  wire [SW-1:0] wrapped_change = sub_reg + change_sub_less;
+
+  assign wrap        = due_reg ? wrap_change : wrap_rate;
+  assign sub_plain   = due_reg ? plain_change : plain_rate;
+  assign sub_wrapped = due_reg ? wrapped_change : wrapped_rate;
   assign sec_plain   = sec_reg + inc_sec;
   assign sec_carry   = sec_reg + inc_sec + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       count_reg     <= {`CPG_COUNT_W{1'b0}};
+      high_next_reg <= 32'd1;
       valid_reg     <= 1'b0;
       sec_reg       <= {TW{1'b0}};
       sub_reg       <= {SW{1'b0}};
@@ -94,17 +101,21 @@ module cpg_time_integ (
       changed_reg   <= 1'b0;
       stepped_reg   <= 1'b0;
     end else if (init) begin
-      count_reg   <= init_count;
-      valid_reg   <= 1'b0;
-      due_reg     <= 1'b0;
-      changed_reg <= 1'b0;
-      stepped_reg <= 1'b0;
+      count_reg     <= init_count;
+      high_next_reg <= init_count[`CPG_COUNT_W-1:32] + 32'd1;
+      valid_reg     <= 1'b0;
+      due_reg       <= 1'b0;
+      changed_reg   <= 1'b0;
+      stepped_reg   <= 1'b0;
     end else begin
       changed_reg <= advance & (due_reg | wrap);
       stepped_reg <= advance & due_reg;
       if (advance) begin
-        count_reg <= count_reg + 1'b1;
-        due_reg   <= change_valid & (count_reg == change_before2);
+        count_reg <= {low_next[32] ? high_next_reg : count_reg[`CPG_COUNT_W-1:32], low_next[31:0]};
+        if (low_next[32]) begin
+          high_next_reg <= high_next_reg + 32'd1;
+        end
+        due_reg <= change_valid & (count_reg == change_before2);
       end else begin
         due_reg <= change_valid & (count_reg == change_before);
       end
