@@ -63,11 +63,13 @@ module cpg_bus_wr (
   reg  [     NC-1:0] client_busy_reg;
   reg  [     NC-1:0] wait_reg;
   reg  [     NC-1:0] active_reg;
-  reg  [     AW-1:0] ctx_addr_reg    [0:NC-1];
-  reg  [     BW-1:0] ctx_rem_reg     [0:NC-1];
-  reg  [     RW-1:0] ctx_ring_reg    [0:NC-1];
+  reg  [     AW-1:0] ctx_addr_reg      [0:NC-1];
+  reg  [     AW-9:0] ctx_page_next_reg [0:NC-1];
+  reg  [     NC-1:0] ctx_page_bump_reg;
+  reg  [     BW-1:0] ctx_rem_reg       [0:NC-1];
+  reg  [     RW-1:0] ctx_ring_reg      [0:NC-1];
   reg  [     NC-1:0] ctx_error_reg;
-  reg  [        1:0] ctx_resp_reg    [0:NC-1];
+  reg  [        1:0] ctx_resp_reg      [0:NC-1];
 
   // table port
   reg                port_valid_reg;
@@ -213,10 +215,18 @@ module cpg_bus_wr (
   assign aw_free       = ~aw_valid | aw_ready;
   assign aw_load       = burst_valid & aw_free & track_ready & order_ready;
   assign record_end    = ({9'd0, len} == burst_rem);
-  assign order_push    = aw_load;
-  assign order_in      = {burst_client, len_minus_one};
-  assign track_push    = aw_load;
-  assign track_in      = {burst_client, record_end};
+
+  // A burst never crosses a 256-beat boundary, so only the low byte is summed
+  // and the page above it takes its carry from a register that holds it plus
+  // one. That register steps one cycle after the carry, well before the next
+  // carry of its context, which is at least 16 bursts away.
+  wire [   8:0] burst_low_sum = {1'b0, burst_addr[7:0]} + {4'd0, len};
+  wire [AW-9:0] burst_page_next = ctx_page_next_reg[burst_client];
+  wire [AW-9:0] burst_page = burst_low_sum[8] ? burst_page_next : burst_addr[AW-1:8];
+  assign order_push = aw_load;
+  assign order_in   = {burst_client, len_minus_one};
+  assign track_push = aw_load;
+  assign track_in   = {burst_client, record_end};
 
   // client handshakes, bursts and completions
   always @(posedge clk) begin
@@ -283,12 +293,21 @@ module cpg_bus_wr (
     end
   end
 
+  integer c;
+
   always @(posedge clk) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      ctx_page_bump_reg[c] <= aw_load && burst_low_sum[8] && (burst_client == c[CW-1:0]);
+      if (ctx_page_bump_reg[c]) begin
+        ctx_page_next_reg[c] <= ctx_page_next_reg[c] + 1'b1;
+      end
+    end
     if (res_valid && !port_commit_reg) begin
       wr_req_accept[port_client_reg] <= (res_status == `CPG_TRES_TAKEN);
-      ctx_addr_reg[port_client_reg]  <= res_addr;
-      ctx_rem_reg[port_client_reg]   <= port_beats_reg;
-      ctx_ring_reg[port_client_reg]  <= port_ring_reg;
+      ctx_addr_reg[port_client_reg] <= res_addr;
+      ctx_page_next_reg[port_client_reg] <= res_addr[AW-1:8] + 1'b1;
+      ctx_rem_reg[port_client_reg] <= port_beats_reg;
+      ctx_ring_reg[port_client_reg] <= port_ring_reg;
     end
     if (res_valid && port_commit_reg) begin
       wr_done_error[port_client_reg] <= ctx_error_reg[port_client_reg];
@@ -296,7 +315,7 @@ module cpg_bus_wr (
     if (aw_load) begin
       aw_beat_addr <= burst_addr;
       aw_len <= len_minus_one;
-      ctx_addr_reg[burst_client] <= burst_addr + {{(AW - 5) {1'b0}}, len};
+      ctx_addr_reg[burst_client] <= {burst_page, burst_low_sum[7:0]};
       ctx_rem_reg[burst_client] <= burst_rem - {{(BW - 5) {1'b0}}, len};
     end
     if (b_take && b_resp[1] && !ctx_error_reg[track_out[TRACK_W-1:1]]) begin
