@@ -106,7 +106,8 @@ synth:
 # Netlist checks (Poppy) of the builds that make synth left in SYN_OUT
 #
 # Each build's netlist runs the smoke test of tb_top with the platform's cell
-# models, its black-boxed arrays simulated by the RAM wrappers, and tb_reset_x,
+# models, its black-boxed arrays simulated by the RAM wrappers of the copy of
+# the RTL that was synthesized, and tb_reset_x,
 # which starts from x and expects every control output known after reset. The
 # bound checkers are left out, since the modules they bind to are flattened.
 # Not part of make ci.
@@ -126,23 +127,23 @@ $(SYN_NETLIST_SIM) -F $$dir/netlist.f --top $(3) $(4) > $$dir/$(2).log 2>&1; \
 status=$$?; \
 if [ $$status -eq 0 ] && grep -q '^RESULT: PASS' $$dir/$(2).log && \
    ! grep -Eq '^(ERROR|FATAL):|^RESULT: FAIL' $$dir/$(2).log; then result=PASS; else result=FAIL; fi; \
-printf '%s\t%s\t%s\t%s\n' $$result $(1) $(2) $$dir/$(2).log >> $(SYN_OUT)/top/netlist_checks.tsv
+printf '%s\t%s\t%s\t%s\n' $$result $(1) $(2) $$dir/$(2).log >> $$dir/checks.tsv
 endef
 
 .PHONY: synth-netlist-check
 synth-netlist-check:
-	@rm -f $(SYN_OUT)/top/netlist_checks.tsv; mkdir -p $(SYN_OUT)/top
 	@$(foreach b,$(SYN_TOPS),\
 	  top=$(call syn_top_name,$(b)); dir=$(SYN_OUT)/top/$$top; \
+	  rm -rf $$dir/sim; mkdir -p $$dir/sim; \
 	  if [ ! -s $$dir/netlist.v ]; then \
 	    printf 'FAIL\t%s\tnetlist\t%s is missing, run make synth\n' $$top $$dir/netlist.v \
-	      >> $(SYN_OUT)/top/netlist_checks.tsv; \
+	      >> $$dir/sim/checks.tsv; \
 	  else \
-	    mkdir -p $$dir/sim && \
-	    python3 tools/netlist_macros.py $$dir/macros.txt rtl $$dir/sim/macros.v && \
-	    { echo "$(SYN_DEFINE_$(call syn_top_name,$(b)))"; echo "+incdir+$(CURDIR)/rtl"; \
+	    rtl=$(CURDIR)/$(SYN_OUT)/top/rtl; \
+	    python3 tools/netlist_macros.py $$dir/macros.txt $$rtl $$dir/sim/macros.v && \
+	    { echo "$(SYN_DEFINE_$(call syn_top_name,$(b)))"; echo "+incdir+$$rtl"; \
 	      echo $(CURDIR)/$$dir/netlist.v; echo $(CURDIR)/$$dir/sim/macros.v; \
-	      echo $(CURDIR)/rtl/cpg_ram_sp.v; echo $(CURDIR)/rtl/cpg_ram_1r1w.v; \
+	      echo $$rtl/cpg_ram_sp.v; echo $$rtl/cpg_ram_1r1w.v; \
 	      for f in $(SYN_CELL_MODELS); do echo $$f; done; \
 	      for f in dv/tb/cpg_tb_axil_master.sv dv/tb/cpg_tb_axi_mem.sv dv/tb/cpg_tb_band.sv \
 	               dv/tb/tb_top.sv dv/tb/tb_reset_x.sv; do echo $(CURDIR)/$$f; done; \
@@ -151,6 +152,8 @@ synth-netlist-check:
 	    $(call syn_sim_one,$(call syn_top_name,$(b)),smoke,tb_top,$(SYN_SMOKE_ARGS_$(call syn_top_name,$(b)))); \
 	    $(call syn_sim_one,$(call syn_top_name,$(b)),reset_x,tb_reset_x,--seed 1); \
 	  fi;)
+	@cat $(foreach b,$(SYN_TOPS),$(SYN_OUT)/top/$(call syn_top_name,$(b))/sim/checks.tsv) \
+	  > $(SYN_OUT)/top/netlist_checks.tsv
 	@column -t -s "$$(printf '\t')" $(SYN_OUT)/top/netlist_checks.tsv
 	@failed=$$(grep -vc '^PASS' $(SYN_OUT)/top/netlist_checks.tsv); \
 	if [ $$failed -ne 0 ]; then echo "$$failed netlist checks failed"; exit 1; fi
