@@ -3,7 +3,9 @@
 
 Reads macros.txt of a synthesis run (instance and box lines, then the SV-071
 lines that give each box's parameters) and writes one module per box that
-holds the project's RAM wrapper with those parameters.
+holds the project's RAM wrapper with those parameters. gatesyn shows at most
+20 SV-071 notes, so further files, such as the .boxes file of gatesyn ref,
+may give the parameters of the other boxes.
 """
 
 import re
@@ -24,12 +26,17 @@ def wrapper_ports(path):
 
 
 def main():
-    if len(sys.argv) != 4:
-        sys.exit("usage: netlist_macros.py macros.txt rtl_folder out.v")
-    macros, rtl, out = sys.argv[1:]
+    if len(sys.argv) < 4:
+        sys.exit("usage: netlist_macros.py macros.txt rtl_folder out.v [parameter files]")
+    macros, rtl, out = sys.argv[1:4]
     boxes = {}
-    for line in open(macros):
-        found = re.match(r"(\w+_macro__\w+)\s+(cpg_ram_\w+)_macro\s+#\((.*)\)\s*$", line.strip())
+    lines = []
+    for path in [macros] + sys.argv[4:]:
+        lines += open(path).read().splitlines()
+    for line in lines:
+        found = re.match(
+            r"(?://\s*)?(\w+_macro__\w+):?\s+(cpg_ram_\w+)_macro\s+#\((.*)\)\s*$", line.strip()
+        )
         if found:
             params = dict(
                 (name, int(value, 16))

@@ -107,7 +107,8 @@ synth:
 #
 # Each build's netlist runs the smoke test of tb_top with the platform's cell
 # models, its black-boxed arrays simulated by the RAM wrappers of the copy of
-# the RTL that was synthesized, and tb_reset_x,
+# the RTL that was synthesized (parameters from gatesyn ref, since the log
+# shows only 20 SV-071 notes), and tb_reset_x,
 # which starts from x and expects every control output known after reset. The
 # bound checkers are left out, since the modules they bind to are flattened.
 # Not part of make ci.
@@ -140,7 +141,13 @@ synth-netlist-check:
 	      >> $$dir/sim/checks.tsv; \
 	  else \
 	    rtl=$(CURDIR)/$(SYN_OUT)/top/rtl; \
-	    python3 tools/netlist_macros.py $$dir/macros.txt $$rtl $$dir/sim/macros.v && \
+	    sources=$$(sed -n 's/^\([a-z_0-9]*\.v\)$$/\1/p' $$rtl/$(notdir $(word 2,$(subst :, ,$(b)))) | \
+	      grep -v '^cpg_ram_sp.v$$\|^cpg_ram_1r1w.v$$' | sed "s|^|$$rtl/|"); \
+	    gatesyn ref --top $$top -I $$rtl --blackbox cpg_ram_sp_macro --blackbox cpg_ram_1r1w_macro \
+	      --boxes-by-parameters --ignore-assertions -o $$dir/sim/ref.v \
+	      --findings $$dir/sim/ref_findings.txt $$sources $$dir/ram/*.v > $$dir/sim/ref.log 2>&1; \
+	    python3 tools/netlist_macros.py $$dir/macros.txt $$rtl $$dir/sim/macros.v \
+	      $$dir/sim/ref.v.boxes && \
 	    { echo "$(SYN_DEFINE_$(call syn_top_name,$(b)))"; echo "+incdir+$$rtl"; \
 	      echo $(CURDIR)/$$dir/netlist.v; echo $(CURDIR)/$$dir/sim/macros.v; \
 	      echo $$rtl/cpg_ram_sp.v; echo $$rtl/cpg_ram_1r1w.v; \
