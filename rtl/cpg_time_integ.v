@@ -51,6 +51,9 @@ module cpg_time_integ (
   reg  [          SW-1:0] rate_less_reg;
   reg  [          SW-1:0] rate_room_reg;
   reg                     due_reg;
+  reg  [          SW-1:0] inc_reg;
+  reg  [          SW-1:0] inc_less_reg;
+  reg  [          SW-1:0] inc_room_reg;
   reg                     changed_reg;
   reg                     stepped_reg;
   wire [          TW-1:0] inc_sec;
@@ -69,21 +72,32 @@ module cpg_time_integ (
 
   // The high half of the count takes its carry from a register that holds it
   // plus one, so an advance is a 32-bit increment.
-  wire [  32:0] low_next = {1'b0, count_reg[31:0]} + 33'd1;
+  wire [32:0] low_next = {1'b0, count_reg[31:0]} + 33'd1;
 
-  // T + inc, with the wrap chosen from the registered state. The sums are
-  // formed for both increments and chosen by the due flag afterwards, so the
-  // wide fan-out of the flag runs beside the adders.
-  wire          wrap_rate = (sub_reg >= rate_room_reg);
-  wire          wrap_change = (sub_reg >= change_sub_room);
-  wire [SW-1:0] plain_rate = sub_reg + rate_reg;
-  wire [SW-1:0] plain_change = sub_reg + change_sub;
-  wire [SW-1:0] wrapped_rate = sub_reg + rate_less_reg;
-  wire [SW-1:0] wrapped_change = sub_reg + change_sub_less;
+  // The increments of the next advance are kept in registers, chosen by the
+  // due flag and the rate as they will be, so the sums start at registers.
+  // While a change is due its values hold still, because the change unit
+  // takes no command while one is pending.
+  wire due_next = !init & change_valid &
+      (advance ? (count_reg == change_before2) : (count_reg == change_before));
+  wire rate_load = !init & (apply_set | apply_step);
 
-  assign wrap        = due_reg ? wrap_change : wrap_rate;
-  assign sub_plain   = due_reg ? plain_change : plain_rate;
-  assign sub_wrapped = due_reg ? wrapped_change : wrapped_rate;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inc_reg      <= `CPG_TIME_RATE_ONE;
+      inc_less_reg <= `CPG_TIME_RATE_ONE - `CPG_TIME_SECOND;
+      inc_room_reg <= `CPG_TIME_SECOND - `CPG_TIME_RATE_ONE;
+    end else begin
+      inc_reg      <= due_next ? change_sub : (rate_load ? change_rate : rate_reg);
+      inc_less_reg <= due_next ? change_sub_less : (rate_load ? change_rate_less : rate_less_reg);
+      inc_room_reg <= due_next ? change_sub_room : (rate_load ? change_rate_room : rate_room_reg);
+    end
+  end
+
+  // T + inc, with the wrap chosen from the registered state
+  assign wrap        = (sub_reg >= inc_room_reg);
+  assign sub_plain   = sub_reg + inc_reg;
+  assign sub_wrapped = sub_reg + inc_less_reg;
   assign sec_plain   = sec_reg + inc_sec;
   assign sec_carry   = sec_reg + inc_sec + 1'b1;
 
