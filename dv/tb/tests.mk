@@ -353,3 +353,14 @@ top_track_one_macros_l1l5_FILES := dv/tb/files_macros_l1l5.f
 top_track_one_macros_l1l5_TOP := tb_top
 top_track_one_macros_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +end_count=150000 +max_cycles=4000000 +macro_models=197
 top_track_one_macros_l1l5_SEED := 22
+
+# Both builds from unknown register values: every control output known after reset
+TESTS += top_reset_x_l1
+top_reset_x_l1_FILES := dv/tb/files_reset_x_l1.f
+top_reset_x_l1_TOP := tb_reset_x
+top_reset_x_l1_SEED := 81
+
+TESTS += top_reset_x_l1l5
+top_reset_x_l1l5_FILES := dv/tb/files_reset_x_l1l5.f
+top_reset_x_l1l5_TOP := tb_reset_x
+top_reset_x_l1l5_SEED := 82
