@@ -105,8 +105,8 @@ Second review
        0.125 chip on L5 and 0.025 chip on L1.
      - major
      - The replica weights the share of each sample past a chip or BOC edge in
-       32nds (NCO rules, "Replica").
-     - The correlator lane cases check the weighted replica bit for bit (``corr_doppler_zero`` and ``corr_model_doppler_zero_wrap`` at zero Doppler). ``bias_zero_doppler`` settles the discriminator of the bit-exact correlator model at zero and 2 Hz Doppler over 16 sub-sample delays: worst 0.0018 chip (L1) and 0.0050 chip (L5), where a hard-limited replica gives 0.022 and 0.110 chip. ``top_bias_zero_l1l5`` (``make test-bias``) tracks at zero Doppler with a 0.3-sample delay, bias -0.00028 chip.
+       32nds, rounded to the nearest (NCO rules, "Replica").
+     - The correlator lane cases check the weighted replica bit for bit (``corr_doppler_zero`` and ``corr_model_doppler_zero_wrap`` at zero Doppler). ``bias_zero_doppler`` settles the discriminator of the bit-exact correlator model at zero and 2 Hz Doppler over 16 sub-sample delays: worst 0.0018 chip (L1) and 0.0050 chip (L5), where a hard-limited replica gives 0.022 and 0.110 chip. ``make test-bias-lane`` runs the same sweep through the RTL lanes, every dump and crossing equal to the model. ``top_bias_pull_*`` (``make test-bias``) pull in from 0.1 chip at zero Doppler and settle within 0.00055 chip.
    * - A rate resolution of 2^-56 cycle per sample squared rounds a 6 Hz/s^2 jerk
        to zero, a one-cycle error after 1 s that a model with the same widths
        does not see.
@@ -124,8 +124,14 @@ Second review
        bin and rate.
      - The rule is in the acquisition section of the interface specification
        and in the bit-exact search model. ``acq_l1_rate`` and ``acq_l5_rate``
-       (a residual rate, records bit for bit) exercise it, but no test yet runs
-       the 64-block case of the review, whose drift is large (known issues).
+       (a residual rate, records bit for bit) exercise it. ``acq_drift_l5``
+       runs the review's case on ``cpg_acqpost`` (64 blocks of N = 8, a bin at
+       400 Hz, four hypotheses of drift, -0.136 dB from the floating-point
+       detector), and ``make acq-drift-long`` the L1 case (64 blocks of 128 ms
+       at 30 Hz/s, -0.151 dB). ``acq_drift_l5`` found that the partial sums of
+       a block other than its last also took the drift-shifted words, so the
+       cells at the edge of the hypothesis range took stale sums. That was
+       fixed in the RTL.
    * - A correction written after a channel stopped was applied to the next
        satellite started on that channel.
      - major
@@ -203,3 +209,46 @@ fix below is in the statistics section of that specification.
        window of 2^k samples spans 2^(k-1) tracking samples.
      - Text only. ``top_stats_*`` check L1 windows against a model that works
        on counts.
+
+Found later in verification
+---------------------------
+
+These faults were found by tests and proofs written from the specification
+after the reviews. They are kept here with the review rows because each one
+changed the design or its specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Receiver time wrapped its sub-second part at 40,920,189.11 samples, so
+       every second boundary lost 189 samples and PPS fired 190 counts late.
+       The time unit's testbench and checker held the same wrong constant.
+     - critical
+     - The constant is 40,920,000 x 2^32, and the testbench and checker derive
+       it instead of repeating it.
+     - ``top_pps_*`` and ``top_events_second_*``, whose model computes the
+       second itself, and ``time_pps``.
+   * - The search replica was taken at the middle sample of an even-length
+       decimation window, half a tracking sample off every hypothesis, which
+       cost up to 1.09 dB against the floating-point detector on L5.
+     - major
+     - The slot's code NCO starts half a step early, so the replica sits at the
+       centre of its window (acquisition section of the interface
+       specification).
+     - The ``acq_*`` cases against the detector on the band samples,
+       ``acq_l5_epoch_start`` and ``acq_l1_epoch_assist`` (a start that
+       borrows from the previous code period), ``make acq-sweep``.
+   * - Write-side resets of the dual-clock FIFO a few cycles apart: the write
+       side takes the acknowledge of the previous request as the answer to the
+       new one and clears its pointer while the read side runs, so a word
+       written between the resets is delivered.
+     - major
+     - Not fixed. A four-phase handshake failed the proof, because each side's
+       reset also resets what the other side answers with (known issues).
+     - ``lib_fifo_async_reset_burst`` and the ``reset`` proof of the
+       dual-clock FIFO, both listed as known failures.
