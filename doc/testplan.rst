@@ -59,9 +59,12 @@ Nothing in the testbench depends on the design's initial values. The smoke and
 reset tests run the design from random register values (the simulator's
 two-state random start on the top module). ``make test-verilator`` builds the
 testbench of each build under Verilator with ``--x-initial unique`` and runs the
-smoke test with random reset values. That build takes about 15 minutes per
-build on two compile jobs, so it is not part of CI. The resets start high and
-fall at time 0, so that the design's asynchronous reset assertion sees an edge.
+smoke test with random reset values. That build takes about two minutes per
+build, and the same builds with coverage serve ``make coverage``. The resets
+start high and fall at time 0, so that the design's asynchronous reset
+assertion sees an edge. ``top_reset_x_l1`` and ``top_reset_x_l1l5`` start
+each top from unknown values in four states, hold both resets, and expect every
+handshake and event output known on each of 400 core cycles after reset.
 
 Reset synchronizers
 ~~~~~~~~~~~~~~~~~~~
@@ -513,3 +516,99 @@ The 200-ms code-bias run takes about eight minutes per build and runs through
 ``make test-bias``, outside CI. The CI tests take 70 to 200 s each, including
 the model's own runs, so the top-level tests of both builds take about five
 minutes of wall time on 8 cores next to the unit tests.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench it runs under Verilator with line and
+branch coverage and merges the results per build. Unit tests count towards
+both builds. It runs every unit test that also runs under Verilator, and at
+the top level ``top_smoke``, ``top_resets`` and ``top_fifo_overflow`` in both
+builds; the list and the reason for each test left out are in
+``dv/coverage/tests.list``. The target is 90% of the lines and of the branches
+of ``rtl/`` in each build, and the report gives the figures per unit. Lines
+excluded from the count are listed with their reason in
+``dv/coverage/exclude.list``, and a figure under the target fails unless it is
+listed in ``dv/coverage/misses.list``. Both lists are empty.
+
+The cover points of the requirements' corner cases are cover properties bound
+into the design. Each must be hit at least once in the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Cover point
+     - Case
+     - Hit by
+   * - ``seg_code_meas_one_sample``
+     - a segment switch, a code epoch and a measurement epoch on one sample
+     - ``corr_seg_code_meas``, ``corr_model_switch_epoch_measure``
+   * - ``doppler_zero_code_wrap``
+     - the Doppler crosses zero while the code NCO wraps on a block's last
+       sample
+     - ``corr_model_doppler_zero_wrap``
+   * - ``handover_after_4s``
+     - handover of a peak found 4 s earlier
+     - ``handover_4s_l1``
+   * - ``assist_mismatch``
+     - an assistance stream off by one bit
+     - ``loop_mismatch``, ``loop_random``, ``loop_underrun``
+   * - ``fifo_overflow_tracking``
+     - a FIFO overflow during tracking
+     - ``top_fifo_overflow_l1``, ``top_fifo_overflow_l1l5``
+   * - ``pps_near_steer_step``
+     - a PPS request within one sample of a steering step
+     - ``time_pps``, ``time_pps_l1``
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof in ``dv/formal/proofs.list`` with SymbiYosys
+in parallel, 300 s at most each. A proof passes only when it is proved; a
+failure, an unknown result, a time-out or a missing file fails the step, and a
+proof listed as a known failure must fail. Each property is also a concurrent
+assertion in the bound checkers, so the simulation tests check it too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Proof
+     - Property
+     - Size and depth
+   * - ``fifo_sync``
+     - count equals writes less reads, never above the depth, flags agree; a
+       chosen write leaves once, in its place, with its data
+     - depths 4, 3 and 2, unbounded
+   * - ``fifo_async.order``
+     - level at most the depth, no read when empty, no write when full, a
+       chosen write read once in its place with its data, so the sample count
+       crosses gapless and in order
+     - depth 4, width 1, unrelated clocks, unbounded, without resets in
+       operation
+   * - ``fifo_async.reset``
+     - either side reset at any time, a pointer cleared only while the other
+       side is held
+     - known failure (see the design review)
+   * - ``bus_axil``
+     - one transaction at a time, a write wins over a read offered with it,
+       responses held until taken, unmapped addresses and partial strobes
+       never forwarded and answered with SLVERR
+     - whole module, unbounded
+   * - ``bus_wr.bursts``, ``bus_rd.bursts``
+     - at most four bursts open, no 4 KB crossing
+     - unbounded
+   * - ``bus_wr.data``, ``bus_wr.commit``
+     - each data burst matches its address burst and comes from one client; a
+       record commits after the responses of all its beats and carries any
+       error to the ring table
+     - records of 1 to 4 beats, bounded at depth 14
+   * - ``tables`` (ctab, mbox)
+     - one grant at a time to a lane that asks, one answer per grant, the
+       answer the last value written before the grant (mailbox: zero after a
+       time break), a mailbox write blocks lookups
+     - 3 and 4 channels, 8-bit data slice, unbounded
+
+Mutants M013, M016 and M032 are proved equivalent with eqy by the proofs in
+``dv/formal/mutants``, which build the mutated copy from the table row.
