@@ -209,6 +209,13 @@ Every test runs in both builds on a fixed seed. The names below are the
        ``STATS_LOG2`` values, read-only and unmapped bank offsets and the L5
        bank of the L1 build answer errors; lost counts equal the skipped
        sequence numbers; FE_STATS within 40 counts of a window's end.
+   * - ``top_smoke_macros``, ``top_track_one_macros``
+     - ``top_smoke`` and ``top_track_one`` with every array above 4,096 bits
+       tiled from the models of the platform's RAM macros.
+     - The macro count of the build (134 and 197) checked at start; records
+       bit for bit on the macro path. ``ram_tiles`` tests 13 array sizes of
+       the tiling at unit level (width and depth tiles, depths that are no
+       power of two, the 4,096-bit flop limit, a read held across a write).
    * - ``top_stats_track``
      - Statistics while channel 0 tracks, with a FIFO overflow inside one
        window.
