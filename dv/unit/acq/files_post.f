@@ -6,6 +6,7 @@
 ../../../rtl/cpg_acqpost_twiddle.v
 ../../../rtl/cpg_acqpost_cells.v
 ../../../rtl/cpg_acqpost_scan.v
+../../../rtl/cpg_acqpost_sum.v
 ../../../rtl/cpg_acqpost_slot.v
 ../../../rtl/cpg_acqpost.v
 tb_acqpost.sv
