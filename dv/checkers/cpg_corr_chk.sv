@@ -300,6 +300,7 @@ module cpg_corr_lane_dp_chk (
     input                            gen_enable,
     input [`CPG_CORR_BLOCK_ID_W-1:0] block,
     input [           `CPG_CH_W-1:0] channel,
+    input [ 9*`CPG_CORR_TURN_W-1:0] stage_count_reg,
     input                            active9_reg,
     input                            close9,
     input                            code_epoch,
@@ -312,6 +313,7 @@ module cpg_corr_lane_dp_chk (
   localparam NCH = `CPG_MAX_CH;
 
   longint unsigned        counted    [NCH];
+  longint unsigned        next_index [NCH];
   longint unsigned        last_index [NCH];
   logic            [31:0] last_period[NCH];
   bit                     have_last  [NCH];
@@ -329,15 +331,18 @@ module cpg_corr_lane_dp_chk (
     end else begin
       if (loaded && skip_first) begin
         counted[channel]    <= 0;
+        next_index[channel] <= {block, 10'd0};
         last_index[channel] <= {block, 10'd0};
         have_last[channel]  <= 1'b0;
       end else if (close9) begin
         counted[channel]     <= active9_reg ? 1 : 0;
+        next_index[channel]  <= next_index[channel] + active9_reg;
         last_index[channel]  <= pend_index_reg;
         last_period[channel] <= pend_period_reg;
         have_last[channel]   <= 1'b1;
       end else if (active9_reg) begin
-        counted[channel] <= counted[channel] + 1;
+        counted[channel]    <= counted[channel] + 1;
+        next_index[channel] <= next_index[channel] + 1;
       end
     end
   end
@@ -356,6 +361,24 @@ module cpg_corr_lane_dp_chk (
         );
     end
   end
+
+  // The sample in stage 9 is the next one of the channel, counted since its start
+  wire epoch_sample = active9_reg && pend_valid_reg && next_index[channel] == pend_index_reg;
+
+  close_on_epoch_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) close9 |-> epoch_sample)
+  else $error("channel %0d dump closed on sample %0d, its epoch is %0d", channel,
+              next_index[channel], pend_index_reg);
+
+  no_missed_close :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_sample |-> close9)
+  else $error("channel %0d passed its epoch sample %0d without a dump", channel, pend_index_reg);
+
+  counted_since_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active9_reg |-> next_index[channel] ==
+          {block, 10'd0} + stage_count_reg[8*`CPG_CORR_TURN_W+:`CPG_CORR_TURN_W] - `CPG_CORR_LAG)
+  else $error("channel %0d summed sample %0d out of order", channel, next_index[channel]);
 
   one_dump_per_period :
   assert property (@(posedge clk) disable iff (!rst_n)
