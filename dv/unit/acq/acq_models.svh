@@ -175,7 +175,7 @@ endtask
 
 always @(posedge clk) begin
   rd_req_ready <= 1'b0;
-  if (rd_req_valid && !rd_req_ready && !read_busy && (rnd() % 4 == 0)) begin
+  if (rst_n && rd_req_valid && !rd_req_ready && !read_busy && (rnd() % 4 == 0)) begin
     rd_req_ready <= 1'b1;
     read_busy = 1'b1;
     fork

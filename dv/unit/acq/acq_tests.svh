@@ -6,9 +6,13 @@ int irq_count[20] = '{default: 0};
 longint cycle_limit = CYCLE_LIMIT_DEFAULT;
 string test_name = "case";
 
+// Count only out of reset. At the first edge of the reset the interrupt
+// register still shows its power-up value, which is not an event.
 always @(posedge clk) begin
-  for (int b = 0; b < 20; b++) begin
-    if (irq_event[b]) irq_count[b]++;
+  if (rst_n) begin
+    for (int b = 0; b < 20; b++) begin
+      if (irq_event[b]) irq_count[b]++;
+    end
   end
 end
 
