@@ -54,6 +54,15 @@ $(eval $(call acq_test,acq_underrun,tb_acq,+test=underrun +case0=$(ACQ_CASES)/ac
 
 # the same testbench under Verilator, for coverage
 $(eval $(call acq_test,acq_l1_basic_verilator,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_basic.case,14,600,verilator))
+$(eval $(call acq_test,acq_late_verilator,tb_acq,+test=late +case0=$(ACQ_CASES)/acq_l1_basic.case,19,600,verilator))
+$(eval $(call acq_test,acq_gap_verilator,tb_acq,+test=gap +case0=$(ACQ_CASES)/acq_l1_basic.case,20,600,verilator))
+
+# the directed checks from random register values in the DUT
+$(eval $(call acq_test,acq_late_random_state,tb_acq,+test=late +case0=$(ACQ_CASES)/acq_l1_basic.case $(call SIM_RANDOM_START,32,cpg_acq),32,300,))
+$(eval $(call acq_test,acq_gap_random_state,tb_acq,+test=gap +case0=$(ACQ_CASES)/acq_l1_basic.case $(call SIM_RANDOM_START,33,cpg_acq),33,300,))
+$(eval $(call acq_test,acq_underrun_random_state,tb_acq,+test=underrun +case0=$(ACQ_CASES)/acq_l1_long.case $(call SIM_RANDOM_START,34,cpg_acq),34,600,))
+$(eval $(call acq_test,acq_abort_random_state,tb_acq,+test=abort +case0=$(ACQ_CASES)/acq_l1_basic.case $(call SIM_RANDOM_START,35,cpg_acq),35,300,))
+$(eval $(call acq_test,acq_break_random_state,tb_acq,+test=break +case0=$(ACQ_CASES)/acq_l1_basic.case $(call SIM_RANDOM_START,36,cpg_acq),36,300,))
 
 # Outside CI: the residual sweep on the bit-exact model (48 points, N = 8 with
 # M = 64 and one 128-ms block, about 20 minutes at JOBS=2 on a busy machine),
