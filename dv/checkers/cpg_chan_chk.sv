@@ -281,7 +281,7 @@ module cpg_chan_mbox_chk #(
       for (int lane = 0; lane < NL; lane++) begin
         if (mbox_req_ready[lane]) begin
           channel = mbox_req_channel[lane*CW+:CW];
-          expected[lane] <= (channel < NUM_CH && written[int'(channel)] && !time_break) ?
+          expected[lane] <= (int'(channel) < NUM_CH && written[int'(channel)] && !time_break) ?
               entry[int'(channel)] : '0;
         end
       end
