@@ -617,5 +617,16 @@ assertion in the bound checkers, so the simulation tests check it too.
        time break), a mailbox write blocks lookups
      - 3 and 4 channels, 8-bit data slice, unbounded
 
+   * - ``corr_dump.periods``
+     - for one channel of a lane, with turns of other channels between its
+       own, free code phase, rate and code length and epochs at least 1,056
+       samples apart: every dump closes exactly on its epoch sample, sums
+       exactly the samples since the previous epoch or the start, carries the
+       ended period's count, its epoch index and the first dump's PARTIAL
+       flag, and no epoch meets an open dump
+     - the real lane datapath at full width, unbounded by induction (depth
+       26); STOP turns, time breaks and the NCO's wrap arithmetic left out,
+       sample counts modulo 4096
+
 Mutants M013, M016 and M032 are proved equivalent with eqy by the proofs in
 ``dv/formal/mutants``, which build the mutated copy from the table row.
