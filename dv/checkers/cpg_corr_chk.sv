@@ -377,7 +377,7 @@ module cpg_corr_lane_dp_chk (
   counted_since_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       active9_reg |-> next_index[channel] ==
-          {block, 10'd0} + stage_count_reg[8*`CPG_CORR_TURN_W+:`CPG_CORR_TURN_W] - `CPG_CORR_LAG)
+          {block, 10'd0} + 64'(stage_count_reg[8*`CPG_CORR_TURN_W+:`CPG_CORR_TURN_W]) - `CPG_CORR_LAG)
   else $error("channel %0d summed sample %0d out of order", channel, next_index[channel]);
 
   one_dump_per_period :

@@ -212,7 +212,7 @@ task automatic service_irq;
   logic [31:0] status;
   if (irq !== 1'b1) return;
   u_axil.read(REG_IRQ_STATUS, status);
-  if (status & IRQ_PPS_BIT) begin
+  if ((status & IRQ_PPS_BIT) != 0) begin
     // the interrupt follows the pin within a few crossing cycles
     if (pin_rises != pin_rises_reported) begin
       pps_irqs_timed++;
@@ -223,7 +223,7 @@ task automatic service_irq;
     end
     read_pps_report();
   end
-  if (status & IRQ_STATS_BIT) service_stats(1'b1);
+  if ((status & IRQ_STATS_BIT) != 0) service_stats(1'b1);
   u_axil.write(REG_IRQ_STATUS, status);
   wait_core(3);
   if (irq !== 1'b0) begin
@@ -361,7 +361,7 @@ task automatic test_pps_steer;
     set_near_second(k, 9000, 32'sd87654321, 32'd12345, n_set, n_pps);
     wait_count(n_set + 100);
     wait_change_done();
-    time_step(n_pps + offsets[number], steps[number], rates[number]);
+    time_step(n_pps + longint'(offsets[number]), steps[number], rates[number]);
     run_to(n_pps + 2500);
     if (pps_reports != reports_before + 1)
       fail($sformatf(
@@ -483,9 +483,9 @@ task automatic read_tags(input integer expected_ready, input integer overflow);
   u_axil.read(REG_EVENT_STATUS, status);
   if (overflow < 0) begin
     $display("%t EVENT_STATUS %h where the overflow bit is left open", $realtime, status);
-    overflow = status[8];
+    overflow = int'(status[8]);
   end
-  if (status[3:0] != expected_ready || status[8] != overflow[0])
+  if (int'(status[3:0]) != expected_ready || status[8] != overflow[0])
     fail($sformatf(
          "EVENT_STATUS %h, expected %0d ready, overflow %0d", status, expected_ready, overflow));
   for (integer tag = 0; tag < status[3:0]; tag++) begin
@@ -527,7 +527,7 @@ task automatic timed_event;
   u_axil.write(REG_IRQ_STATUS, IRQ_EVENT_BIT);
   wait_core(3);
   if (irq !== 1'b0) fail("irq high after clearing EVENT");
-  read_tags(1, 1'b0);
+  read_tags(1, 0);
 endtask
 
 task automatic test_events;
@@ -543,7 +543,7 @@ task automatic test_events;
   // before time is set: tags without time
   send_event(2, 40, 1'b1);
   wait_count(u_l1.count + 300);
-  read_tags(1, 1'b0);
+  read_tags(1, 0);
   set_near_second(8, 30000, -32'sd3000, 32'h8000_0001, n_set, n_pps);
   wait_count(n_set + 100);
   wait_change_done();
@@ -553,7 +553,7 @@ task automatic test_events;
     for (integer number = 0; number < 6; number++)
     send_event($urandom_range(2, 12), $urandom_range(2, 400), 1'b1);
     wait_count(u_l1.count + 300);
-    read_tags(6, 1'b0);
+    read_tags(6, 0);
   end
   repeat (3) timed_event();
 
@@ -562,7 +562,7 @@ task automatic test_events;
     send_event($urandom_range(2, 3), $urandom_range(2, 3), number < 8);
   wait_count(u_l1.count + 300);
   u_axil.read_check(REG_TIME_STATUS, 32'h10, 32'h10);
-  read_tags(8, 1'b1);
+  read_tags(8, 1);
   u_axil.write(REG_TIME_STATUS, 32'h10);
   u_axil.read_check(REG_TIME_STATUS, 32'h0, 32'h10);
   u_axil.read_check(REG_EVENT_STATUS, 32'h0);
@@ -591,7 +591,7 @@ task automatic test_events;
   wait_core(3);
   if (irq !== 1'b1) fail("irq low with EVENT pending and enabled");
   u_axil.read_check(REG_IRQ_PENDING, IRQ_EVENT_BIT, IRQ_EVENT_BIT);
-  read_tags(1, 1'b0);
+  read_tags(1, 0);
 
   // an event while the fe side is in reset is never tagged, and one after
   // it has no time until time is set again
@@ -609,12 +609,12 @@ task automatic test_events;
   send_event(3, 30, 1'b1);
   wait_count(u_l1.count + 300);
   u_axil.read_check(REG_TIME_STATUS, 32'h1, 32'h3);
-  read_tags(1, 1'b0);
+  read_tags(1, 0);
   set_near_second(20, 100000, 32'sd0, 32'd0, n_set, n_pps);
   wait_count(n_set + 100);
   send_event(5, 30, 1'b1);
   wait_count(u_l1.count + 300);
-  read_tags(1, 1'b0);
+  read_tags(1, 0);
 
   // an event while the core is in reset is lost with the crossing FIFO
   fork
@@ -632,13 +632,13 @@ task automatic test_events;
   u_axil.read_check(REG_TIME_STATUS, 32'h0, 32'h1E);
   send_event(3, 30, 1'b1);
   wait_count(u_l1.count + 300);
-  read_tags(1, 1'b0);
+  read_tags(1, 0);
   set_near_second(30, 100000, 32'sd500, 32'd7, n_set, n_pps);
   wait_count(n_set + 100);
   for (integer number = 0; number < 4; number++)
     send_event($urandom_range(2, 6), $urandom_range(2, 90), 1'b1);
   wait_count(u_l1.count + 300);
-  read_tags(4, 1'b0);
+  read_tags(4, 0);
 
   close_time_log();
   finish();
@@ -654,7 +654,7 @@ task automatic test_events_second;
   wait_count(n_set + 100);
   for (integer number = 0; number < 6; number++) send_event(3, 600, 1'b1);
   wait_count(u_l1.count + 300);
-  read_tags(6, 1'b0);
+  read_tags(6, 0);
   close_time_log();
   finish();
 endtask
@@ -740,7 +740,7 @@ endtask
 task automatic stats_control(input integer log2, input bit enable);
   longint first;
   first = u_l1.count;
-  u_axil.write(REG_FE_STATS_CTRL, (log2 << 8) | enable);
+  u_axil.write(REG_FE_STATS_CTRL, (log2 << 8) | 32'(enable));
   stats_log2 = log2;
   log_stats($sformatf("ctrl %0d %0d %0d %0d", log2, enable, first, u_l1.count));
 endtask
@@ -756,7 +756,7 @@ task automatic windows(input integer count);
   integer target;
   longint deadline;
   target   = windows_read[0] + count;
-  deadline = core_cycles + 12 * (longint'(count + 2) << stats_log2);
+  deadline = core_cycles + 12 * ((longint'(count) + 2) << stats_log2);
   while (windows_read[0] < target && core_cycles < deadline) run_to(u_l1.count + 512);
   if (windows_read[0] < target)
     fail($sformatf("%0d of %0d windows came", windows_read[0] + count - target, count));
