@@ -139,8 +139,12 @@ sampled the input high, which is the count two captures before the one at which
 the synchronized rise is seen. The input must stay high and low for at least
 two ``fe_clk`` cycles each. Rises before capture has started or before count 2
 are ignored. Tags cross into the core through a four-entry FIFO and leave as
-one-cycle ``event_valid`` pulses with ``event_count``, in order. A tag that
-finds that FIFO full or in reset is lost.
+one-cycle ``event_valid`` pulses with ``event_count``, in order. The FIFO
+never fills while both sides run, because the core takes a tag on every core
+cycle and a tag comes at most once in four ``fe_clk`` cycles. A tag is lost
+only while the FIFO is held by a reset of either side. A core reset also drops
+every tag and flag in the core, and an fe reset restarts the count, so no flag
+reports such a loss.
 
 Reset rules
 -----------

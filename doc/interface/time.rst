@@ -124,7 +124,11 @@ The rules for pulses are:
 A pulse is reported in ``PPS_*`` when the fe side has fired it, with its
 second, count, residual ``T(N_pps) - K`` (in samples with 32 fraction bits),
 the seconds skipped and the late flag, and the ``PPS`` interrupt pulses.
-``PPS_EN`` gates only the output: with it clear, seconds are still tracked.
+``PPS_EN`` gates the pulses. With it clear no pulse is handed to the fe side,
+so none is fired or reported and the ``PPS`` interrupt stays quiet, but
+seconds are still tracked. The first pulse after ``PPS_EN`` is set again is
+for the next second that ``T`` reaches. A pulse already handed to the fe side
+when ``PPS_EN`` is cleared still fires and is reported.
 
 Events
 ------
