@@ -50,7 +50,8 @@ module cpg_ram_1r1w #(
           mem_reg[wr_addr] <= wr_data;
         end
         if (rd_en) begin
-          rd_data_reg <= mem_reg[rd_addr];
+          // A read past the last word gives zeros, never an index past the array
+          rd_data_reg <= ({1'b0, rd_addr} < DEPTH[ADDR_W:0]) ? mem_reg[rd_addr] : {WIDTH{1'b0}};
         end
       end
 

@@ -118,6 +118,7 @@ module cpg_ram_1r1w_tiles #(
   wire [WORD_AW-LOW_W-1:0] rd_row;
   reg [WORD_AW-LOW_W-1:0] rd_row_reg;
   wire [ROWS*LINE_W-1:0] macro_rdata;
+  wire row_in_range;
   wire [LINE_W-1:0] line_rdata;
 
   generate
@@ -209,6 +210,8 @@ module cpg_ram_1r1w_tiles #(
     end
   endgenerate
 
-  assign line_rdata = macro_rdata[rd_row_reg*LINE_W+:LINE_W];
+  // A row past the last one reads as zeros, so the select stays in range
+  assign row_in_range = ({1'b0, rd_row_reg} < ROWS[WORD_AW-LOW_W:0]);
+  assign line_rdata   = row_in_range ? macro_rdata[rd_row_reg*LINE_W+:LINE_W] : {LINE_W{1'b0}};
 
 endmodule

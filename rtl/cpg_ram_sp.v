@@ -48,7 +48,8 @@ module cpg_ram_sp #(
           if (we) begin
             mem_reg[addr] <= wdata;
           end else begin
-            rdata_reg <= mem_reg[addr];
+            // A read past the last word gives zeros, never an index past the array
+            rdata_reg <= ({1'b0, addr} < DEPTH[ADDR_W:0]) ? mem_reg[addr] : {WIDTH{1'b0}};
           end
         end
       end
