@@ -18,10 +18,9 @@ module cpg_ram_1r1w_tiles #(
     output [ WIDTH-1:0] rd_data
 );
 
-  // Macro table, areas in 0.01 um2
+  // Macro table
   localparam KINDS = 3;
-  localparam HALO_UM = 2;
-  localparam FIXED_COST = 100000;
+  localparam WRITE_MASK = 1;
 
   function integer macro_depth(input integer kind);
     case (kind)
@@ -54,45 +53,7 @@ module cpg_ram_1r1w_tiles #(
     endcase
   endfunction
 
-  function integer ceil_div(input integer numerator, input integer denominator);
-    ceil_div = (numerator + denominator - 1) / denominator;
-  endfunction
-
-  // Words per macro word, a power of 2
-  function integer pick_lanes(input integer kind, input integer width);
-    begin
-      pick_lanes = 1;
-      while (2 * pick_lanes * width <= macro_width(
-          kind
-      )) begin
-        pick_lanes = 2 * pick_lanes;
-      end
-    end
-  endfunction
-
-  function integer tile_cost(input integer kind, input integer width, input integer depth);
-    integer footprint;
-    integer lanes;
-    begin
-      footprint = ((macro_x_nm(kind) + 2000 * HALO_UM) / 100) *
-          ((macro_y_nm(kind) + 2000 * HALO_UM) / 100);
-      lanes = pick_lanes(kind, width);
-      tile_cost = ceil_div(ceil_div(depth, lanes), macro_depth(kind)) *
-          ceil_div(lanes * width, macro_width(kind)) * (footprint + FIXED_COST);
-    end
-  endfunction
-
-  function integer pick_kind(input integer width, input integer depth);
-    integer kind;
-    begin
-      pick_kind = 0;
-      for (kind = 1; kind < KINDS; kind = kind + 1) begin
-        if (tile_cost(kind, width, depth) < tile_cost(pick_kind, width, depth)) begin
-          pick_kind = kind;
-        end
-      end
-    end
-  endfunction
+  `include "cpg_ram_tiling.vh"
 
   // Tiling
   localparam KIND = pick_kind(WIDTH, DEPTH);

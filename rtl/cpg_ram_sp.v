@@ -1,7 +1,9 @@
 // Single-port RAM wrapper
-// An array above FLOP_BITS is tiled from the platform's macros when
+// An array above the flop limit is tiled from the platform's macros when
 // CPG_RAM_MACROS is defined, as synthesis does, and is built from flops
 // otherwise. Both give the read data one cycle after the read.
+`include "cpg_ram_defs.vh"
+
 module cpg_ram_sp #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
@@ -15,12 +17,7 @@ module cpg_ram_sp #(
     output [ WIDTH-1:0] rdata
 );
 
-`ifdef CPG_RAM_MACROS
-  localparam FLOP_BITS = 4096;
-  localparam USE_MACROS = (WIDTH * DEPTH > FLOP_BITS);
-`else
-  localparam USE_MACROS = 0;
-`endif
+  localparam USE_MACROS = `CPG_RAM_USE_MACROS(WIDTH, DEPTH);
 
   generate
     if (USE_MACROS) begin : g_macros

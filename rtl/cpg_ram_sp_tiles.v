@@ -1,8 +1,6 @@
 // One-port RAM tiled from the platform's one-port macros
-// We pick the macro size with the lowest cost over all the tiles it takes,
-// each tile counted by its footprint with the placement halo plus a fixed
-// share for its pins and routing, so a few large macros win over many small
-// ones. Rows of macros split the depth and columns split the width. Only the
+// We pick the macro size with the lowest cost over all the tiles it takes.
+// Rows of macros split the depth and columns split the width. Only the
 // addressed row is enabled, and the row of the last read picks the read data.
 module cpg_ram_sp_tiles #(
     parameter WIDTH  = 32,
@@ -17,10 +15,9 @@ module cpg_ram_sp_tiles #(
     output [ WIDTH-1:0] rdata
 );
 
-  // Macro table, areas in 0.01 um2
+  // Macro table
   localparam KINDS = 9;
-  localparam HALO_UM = 2;
-  localparam FIXED_COST = 100000;
+  localparam WRITE_MASK = 0;
 
   function integer macro_depth(input integer kind);
     case (kind)
@@ -70,31 +67,7 @@ module cpg_ram_sp_tiles #(
     endcase
   endfunction
 
-  function integer ceil_div(input integer numerator, input integer denominator);
-    ceil_div = (numerator + denominator - 1) / denominator;
-  endfunction
-
-  function integer tile_cost(input integer kind, input integer width, input integer depth);
-    integer footprint;
-    begin
-      footprint = ((macro_x_nm(kind) + 2000 * HALO_UM) / 100) *
-          ((macro_y_nm(kind) + 2000 * HALO_UM) / 100);
-      tile_cost = ceil_div(depth, macro_depth(kind)) * ceil_div(width, macro_width(kind)) *
-          (footprint + FIXED_COST);
-    end
-  endfunction
-
-  function integer pick_kind(input integer width, input integer depth);
-    integer kind;
-    begin
-      pick_kind = 0;
-      for (kind = 1; kind < KINDS; kind = kind + 1) begin
-        if (tile_cost(kind, width, depth) < tile_cost(pick_kind, width, depth)) begin
-          pick_kind = kind;
-        end
-      end
-    end
-  endfunction
+  `include "cpg_ram_tiling.vh"
 
   // Tiling
   localparam KIND = pick_kind(WIDTH, DEPTH);

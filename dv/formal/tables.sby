@@ -28,6 +28,7 @@ setundef -anyseq
 
 [files]
 ../../rtl/cpg_defs.vh
+../../rtl/cpg_ram_defs.vh
 ../../rtl/cpg_ram_1r1w.v
 ../../rtl/cpg_ram_sp.v
 ../../rtl/cpg_loop_ctab.v

@@ -1,3 +1,4 @@
++incdir+../../../rtl
 ../../../rtl/cpg_sync.v
 ../../../rtl/cpg_reset_sync.v
 ../../../rtl/cpg_clock_gate.v

@@ -1,4 +1,5 @@
 +define+CPG_RAM_MACROS
++incdir+../../../rtl
 -F ../../macros/files_models.f
 ../../../rtl/cpg_ram_sp.v
 ../../../rtl/cpg_ram_1r1w.v
