@@ -87,7 +87,6 @@ module cpg_ram_sp_tiles #(
   reg [WORD_AW-MACRO_AW-1:0] row_reg;
   wire [ROWS*LINE_W-1:0] macro_rdata;
   wire row_in_range;
-  wire [LINE_W-1:0] line_rdata;
 
   generate
     if (WORD_AW > ADDR_W) begin : g_addr_pad
@@ -139,7 +138,6 @@ module cpg_ram_sp_tiles #(
 
   // A row past the last one reads as zeros, so the select stays in range
   assign row_in_range = ({1'b0, row_reg} < ROWS[WORD_AW-MACRO_AW:0]);
-  assign line_rdata = row_in_range ? macro_rdata[row_reg*LINE_W+:LINE_W] : {LINE_W{1'b0}};
-  assign rdata = line_rdata[WIDTH-1:0];
+  assign rdata = row_in_range ? macro_rdata[row_reg*LINE_W+:WIDTH] : {WIDTH{1'b0}};
 
 endmodule
