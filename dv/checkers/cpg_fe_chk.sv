@@ -225,6 +225,65 @@ bind cpg_fe cpg_fe_chk #(
     .pps_req_width    (pps_req_width)
 );
 
+// Event tags: the crossing FIFO takes every tag unless a reset of either side
+// holds it. A tag comes at most once in four fe_clk cycles and the core side
+// pops one on every core cycle, so the four entries never fill in between.
+module cpg_fe_event_chk (
+    input fe_clk,
+    input fe_rst_n,
+    input clk,
+    input rise,
+    input tag_ok,
+    input fifo_s_ready,
+    input s_reset_active
+);
+
+  // The FIFO may fill while the core clock is stopped, as the top-level
+  // testbench does on purpose. After the clock resumes, a full FIFO takes
+  // about four fe_clk cycles to show free entries, so the check waits for
+  // eight fe_clk cycles, each with at least one core edge.
+  localparam SETTLE_CYCLES = 8;
+
+  int unsigned core_edges = 0;
+  int unsigned core_edges_seen = 0;
+  int unsigned core_running = 0;
+
+  always @(posedge clk) core_edges <= core_edges + 1;
+
+  always @(posedge fe_clk) begin
+    core_edges_seen <= core_edges;
+    if (core_edges == core_edges_seen) begin
+      core_running <= 0;
+    end else if (core_running < SETTLE_CYCLES) begin
+      core_running <= core_running + 1;
+    end
+  end
+
+  tag_never_refused :
+  assert property (@(posedge fe_clk) disable iff (!fe_rst_n)
+      rise && tag_ok && !s_reset_active && core_running == SETTLE_CYCLES |-> fifo_s_ready)
+  else $error("event tag refused while neither side of the FIFO is in reset");
+
+  cover_tag_lost_in_reset :
+  cover property (@(posedge fe_clk) disable iff (!fe_rst_n) rise && tag_ok && s_reset_active);
+
+  cover_tag_lost_clock_stopped :
+  cover property (@(posedge fe_clk) disable iff (!fe_rst_n)
+      rise && tag_ok && !s_reset_active && !fifo_s_ready);
+
+endmodule
+
+// The FIFO's reset flag has no use in the design, hence its name
+bind cpg_fe_event cpg_fe_event_chk u_cpg_fe_event_chk (
+    .fe_clk        (fe_clk),
+    .fe_rst_n      (fe_rst_n),
+    .clk           (clk),
+    .rise          (rise),
+    .tag_ok        (tag_ok),
+    .fifo_s_ready  (fifo_s_ready),
+    .s_reset_active(unused_s_reset_active)
+);
+
 // Window control of the statistics: every window is 2^k counts long, the
 // sequence number goes up by one per completed window, and the interrupt
 // follows the copies.
