@@ -68,6 +68,7 @@ module cpg_ram_1r1w_tiles #(
   localparam LOW_W = LANE_W + MACRO_AW;
   localparam WORD_AW = (ADDR_W > LOW_W + ROW_W) ? ADDR_W : LOW_W + ROW_W;
   localparam LINE_W = COLS * MACRO_W;
+  localparam ROW_SLOTS = 1 << (WORD_AW - LOW_W);
 
   wire [WORD_AW-1:0] wr_word;
   wire [WORD_AW-1:0] rd_word;
@@ -79,7 +80,7 @@ module cpg_ram_1r1w_tiles #(
   wire [WORD_AW-LOW_W-1:0] rd_row;
   reg [WORD_AW-LOW_W-1:0] rd_row_reg;
   wire [ROWS*LINE_W-1:0] macro_rdata;
-  wire row_in_range;
+  wire [ROW_SLOTS*LINE_W-1:0] slot_rdata;
   wire [LINE_W-1:0] line_rdata;
 
   generate
@@ -171,8 +172,16 @@ module cpg_ram_1r1w_tiles #(
     end
   endgenerate
 
-  // A row past the last one reads as zeros, so the select stays in range
-  assign row_in_range = ({1'b0, rd_row_reg} < ROWS[WORD_AW-LOW_W:0]);
-  assign line_rdata   = row_in_range ? macro_rdata[rd_row_reg*LINE_W+:LINE_W] : {LINE_W{1'b0}};
+  // Every value of the row field has a slot, and the slots past the last row
+  // read as zeros, so the select never passes the end of the read lines
+  generate
+    if (ROW_SLOTS > ROWS) begin : g_slot_pad
+      assign slot_rdata = {{((ROW_SLOTS - ROWS) * LINE_W) {1'b0}}, macro_rdata};
+    end else begin : g_slots
+      assign slot_rdata = macro_rdata;
+    end
+  endgenerate
+
+  assign line_rdata = slot_rdata[rd_row_reg*LINE_W+:LINE_W];
 
 endmodule

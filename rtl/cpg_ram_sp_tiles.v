@@ -79,6 +79,7 @@ module cpg_ram_sp_tiles #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam WORD_AW = (ADDR_W > MACRO_AW + ROW_W) ? ADDR_W : MACRO_AW + ROW_W;
   localparam LINE_W = COLS * MACRO_W;
+  localparam ROW_SLOTS = 1 << (WORD_AW - MACRO_AW);
 
   wire [WORD_AW-1:0] word_addr;
   wire [LINE_W-1:0] line_wdata;
@@ -86,7 +87,7 @@ module cpg_ram_sp_tiles #(
   wire [WORD_AW-MACRO_AW-1:0] row;
   reg [WORD_AW-MACRO_AW-1:0] row_reg;
   wire [ROWS*LINE_W-1:0] macro_rdata;
-  wire row_in_range;
+  wire [ROW_SLOTS*LINE_W-1:0] slot_rdata;
 
   generate
     if (WORD_AW > ADDR_W) begin : g_addr_pad
@@ -136,8 +137,16 @@ module cpg_ram_sp_tiles #(
     end
   endgenerate
 
-  // A row past the last one reads as zeros, so the select stays in range
-  assign row_in_range = ({1'b0, row_reg} < ROWS[WORD_AW-MACRO_AW:0]);
-  assign rdata = row_in_range ? macro_rdata[row_reg*LINE_W+:WIDTH] : {WIDTH{1'b0}};
+  // Every value of the row field has a slot, and the slots past the last row
+  // read as zeros, so the select never passes the end of the read lines
+  generate
+    if (ROW_SLOTS > ROWS) begin : g_slot_pad
+      assign slot_rdata = {{((ROW_SLOTS - ROWS) * LINE_W) {1'b0}}, macro_rdata};
+    end else begin : g_slots
+      assign slot_rdata = macro_rdata;
+    end
+  endgenerate
+
+  assign rdata = slot_rdata[row_reg*LINE_W+:WIDTH];
 
 endmodule
