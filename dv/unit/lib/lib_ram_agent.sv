@@ -9,7 +9,8 @@ module lib_ram_agent #(
     input  integer busy_pct,
     output integer errors,
     output integer reads,
-    output integer collisions
+    output integer collisions,
+    output integer past_end
 );
 
   reg                en;
@@ -31,6 +32,7 @@ module lib_ram_agent #(
   logic [ WIDTH-1:0] expected_read;
   bit                expected_known;
   wire  [ WIDTH-1:0] read_word = TWO_PORTS ? rd_data : rdata;
+  bit                write_next;
 
   generate
     if (TWO_PORTS) begin : g_two_ports
@@ -72,10 +74,33 @@ module lib_ram_agent #(
     pick_address = ADDR_W'($urandom_range(0, DEPTH - 1));
   endfunction
 
+  // Where the address field reaches past the last word, one read in eight
+  // goes there and must give zeros
+  function automatic [ADDR_W-1:0] pick_read_address();
+    if (DEPTH < (1 << ADDR_W) && $urandom_range(0, 7) == 0) begin
+      pick_read_address = ADDR_W'($urandom_range(DEPTH, (1 << ADDR_W) - 1));
+    end else begin
+      pick_read_address = pick_address();
+    end
+  endfunction
+
+  task automatic expect_read(input [ADDR_W-1:0] address);
+    reads = reads + 1;
+    if (int'(address) < DEPTH) begin
+      expected_read  = model[address];
+      expected_known = written[address];
+    end else begin
+      expected_read  = '0;
+      expected_known = 1'b1;
+      past_end       = past_end + 1;
+    end
+  endtask
+
   initial begin
     errors = 0;
     reads = 0;
     collisions = 0;
+    past_end = 0;
     expected_read = 'x;
     expected_known = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
@@ -101,9 +126,7 @@ module lib_ram_agent #(
 
     if (TWO_PORTS) begin
       if (rd_en) begin
-        expected_read = model[rd_addr];
-        expected_known = written[rd_addr];
-        reads = reads + 1;
+        expect_read(rd_addr);
         if (wr_en && wr_addr == rd_addr) collisions = collisions + 1;
       end
       if (wr_en) begin
@@ -115,21 +138,21 @@ module lib_ram_agent #(
         model[addr]   = wdata;
         written[addr] = 1'b1;
       end else begin
-        expected_read = model[addr];
-        expected_known = written[addr];
-        reads = reads + 1;
+        expect_read(addr);
       end
     end
 
+    write_next = 1'($urandom_range(0, 1));
+
     en      <= ($urandom_range(1, 100) <= busy_pct);
-    we      <= 1'($urandom_range(0, 1));
-    addr    <= pick_address();
+    we      <= write_next;
+    addr    <= write_next ? pick_address() : pick_read_address();
     wdata   <= WIDTH'($urandom);
     wr_en   <= ($urandom_range(1, 100) <= busy_pct);
     wr_addr <= pick_address();
     wr_data <= WIDTH'($urandom);
     rd_en   <= ($urandom_range(1, 100) <= busy_pct);
-    rd_addr <= ($urandom_range(0, 3) == 0) ? pick_address() : wr_addr;
+    rd_addr <= ($urandom_range(0, 3) == 0) ? pick_read_address() : wr_addr;
   end
 
 endmodule

@@ -11,6 +11,7 @@ module tb_lib_ram;
   integer errors    [AGENTS];
   integer reads     [AGENTS];
   integer collisions[AGENTS];
+  integer past_end  [AGENTS];
 
   lib_ram_agent #(
       .WIDTH    (12),
@@ -22,7 +23,8 @@ module tb_lib_ram;
       .busy_pct  (busy_pct),
       .errors    (errors[0]),
       .reads     (reads[0]),
-      .collisions(collisions[0])
+      .collisions(collisions[0]),
+      .past_end  (past_end[0])
   );
 
   lib_ram_agent #(
@@ -35,7 +37,8 @@ module tb_lib_ram;
       .busy_pct  (busy_pct),
       .errors    (errors[1]),
       .reads     (reads[1]),
-      .collisions(collisions[1])
+      .collisions(collisions[1]),
+      .past_end  (past_end[1])
   );
 
   lib_ram_agent #(
@@ -48,7 +51,8 @@ module tb_lib_ram;
       .busy_pct  (busy_pct),
       .errors    (errors[2]),
       .reads     (reads[2]),
-      .collisions(collisions[2])
+      .collisions(collisions[2]),
+      .past_end  (past_end[2])
   );
 
   lib_ram_agent #(
@@ -61,7 +65,8 @@ module tb_lib_ram;
       .busy_pct  (busy_pct),
       .errors    (errors[3]),
       .reads     (reads[3]),
-      .collisions(collisions[3])
+      .collisions(collisions[3]),
+      .past_end  (past_end[3])
   );
 
   initial begin
@@ -79,7 +84,8 @@ module tb_lib_ram;
       @(posedge clk);
     end
     for (int i = 0; i < AGENTS; i++) begin
-      $display("agent %0d: reads %0d, collisions %0d", i, reads[i], collisions[i]);
+      $display("agent %0d: reads %0d, collisions %0d, past the end %0d", i, reads[i],
+               collisions[i], past_end[i]);
       total_errors += errors[i];
       if (reads[i] < total_cycles / 10) begin
         $error("agent %0d: only %0d reads", i, reads[i]);
@@ -88,6 +94,10 @@ module tb_lib_ram;
     end
     if (collisions[2] == 0 || collisions[3] == 0) begin
       $error("no read of the address being written");
+      total_errors++;
+    end
+    if (past_end[1] == 0 || past_end[3] == 0) begin
+      $error("no read past the last word");
       total_errors++;
     end
     if (total_errors == 0) begin
