@@ -119,3 +119,18 @@ chan_handover_verilator_TOP := tb_chan
 chan_handover_verilator_ARGS := $(CHAN_ROOT) +test=handover_refused
 chan_handover_verilator_SEED := 19
 chan_handover_verilator_SIM := verilator
+
+# From random register values in the DUT, so that an interrupt counted during
+# reset would show
+TESTS += chan_start_random_state
+chan_start_random_state_FILES := dv/unit/chan/files.f
+chan_start_random_state_TOP := tb_chan
+chan_start_random_state_ARGS := +test=start $(call SIM_RANDOM_START,202,cpg_chan)
+chan_start_random_state_SEED := 20
+
+TESTS += chan_handover_refused_random_state
+chan_handover_refused_random_state_FILES := dv/unit/chan/files.f
+chan_handover_refused_random_state_TOP := tb_chan
+chan_handover_refused_random_state_ARGS := $(CHAN_ROOT) +test=handover_refused \
+  $(call SIM_RANDOM_START,202,cpg_chan)
+chan_handover_refused_random_state_SEED := 21

@@ -86,3 +86,17 @@ loop_reset_l1l5_verilator_TOP := tb_loop_l1l5
 loop_reset_l1l5_verilator_ARGS := +test=reset
 loop_reset_l1l5_verilator_SEED := 14
 loop_reset_l1l5_verilator_SIM := verilator
+
+# From random register values in the DUT, so that an interrupt counted during
+# reset would show
+TESTS += loop_underrun_random_state
+loop_underrun_random_state_FILES := dv/unit/loop/files.f
+loop_underrun_random_state_TOP := tb_loop
+loop_underrun_random_state_ARGS := +test=underrun $(call SIM_RANDOM_START,101,cpg_loop)
+loop_underrun_random_state_SEED := 15
+
+TESTS += loop_mismatch_random_state
+loop_mismatch_random_state_FILES := dv/unit/loop/files.f
+loop_mismatch_random_state_TOP := tb_loop
+loop_mismatch_random_state_ARGS := +test=mismatch $(call SIM_RANDOM_START,101,cpg_loop)
+loop_mismatch_random_state_SEED := 16

@@ -97,3 +97,17 @@ meas_full_verilator_TOP := tb_meas
 meas_full_verilator_ARGS := +test=full
 meas_full_verilator_SEED := 16
 meas_full_verilator_SIM := verilator
+
+# From random register values in the DUT, so that an interrupt counted during
+# reset would show
+TESTS += meas_records_random_state
+meas_records_random_state_FILES := dv/unit/meas/files.f
+meas_records_random_state_TOP := tb_meas
+meas_records_random_state_ARGS := +test=records $(call SIM_RANDOM_START,202,cpg_meas)
+meas_records_random_state_SEED := 17
+
+TESTS += meas_full_random_state
+meas_full_random_state_FILES := dv/unit/meas/files.f
+meas_full_random_state_TOP := tb_meas
+meas_full_random_state_ARGS := +test=full $(call SIM_RANDOM_START,202,cpg_meas)
+meas_full_random_state_SEED := 18
