@@ -80,7 +80,7 @@ module cpg_ram_1r1w_tiles #(
   wire [WORD_AW-LOW_W-1:0] rd_row;
   reg [WORD_AW-LOW_W-1:0] rd_row_reg;
   wire [ROWS*LINE_W-1:0] macro_rdata;
-  wire [ROW_SLOTS*LINE_W-1:0] slot_rdata;
+  reg [ROW_SLOTS*LINE_W-1:0] slot_rdata;
   wire [LINE_W-1:0] line_rdata;
 
   generate
@@ -174,13 +174,10 @@ module cpg_ram_1r1w_tiles #(
 
   // Every value of the row field has a slot, and the slots past the last row
   // read as zeros, so the select never passes the end of the read lines
-  generate
-    if (ROW_SLOTS > ROWS) begin : g_slot_pad
-      assign slot_rdata = {{((ROW_SLOTS - ROWS) * LINE_W) {1'b0}}, macro_rdata};
-    end else begin : g_slots
-      assign slot_rdata = macro_rdata;
-    end
-  endgenerate
+  always @(*) begin
+    slot_rdata = {(ROW_SLOTS * LINE_W) {1'b0}};
+    slot_rdata[ROWS*LINE_W-1:0] = macro_rdata;
+  end
 
   assign line_rdata = slot_rdata[rd_row_reg*LINE_W+:LINE_W];
 

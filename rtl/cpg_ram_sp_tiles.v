@@ -87,7 +87,7 @@ module cpg_ram_sp_tiles #(
   wire [WORD_AW-MACRO_AW-1:0] row;
   reg [WORD_AW-MACRO_AW-1:0] row_reg;
   wire [ROWS*LINE_W-1:0] macro_rdata;
-  wire [ROW_SLOTS*LINE_W-1:0] slot_rdata;
+  reg [ROW_SLOTS*LINE_W-1:0] slot_rdata;
 
   generate
     if (WORD_AW > ADDR_W) begin : g_addr_pad
@@ -139,13 +139,10 @@ module cpg_ram_sp_tiles #(
 
   // Every value of the row field has a slot, and the slots past the last row
   // read as zeros, so the select never passes the end of the read lines
-  generate
-    if (ROW_SLOTS > ROWS) begin : g_slot_pad
-      assign slot_rdata = {{((ROW_SLOTS - ROWS) * LINE_W) {1'b0}}, macro_rdata};
-    end else begin : g_slots
-      assign slot_rdata = macro_rdata;
-    end
-  endgenerate
+  always @(*) begin
+    slot_rdata = {(ROW_SLOTS * LINE_W) {1'b0}};
+    slot_rdata[ROWS*LINE_W-1:0] = macro_rdata;
+  end
 
   assign rdata = slot_rdata[row_reg*LINE_W+:WIDTH];
 
