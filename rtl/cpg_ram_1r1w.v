@@ -1,7 +1,9 @@
 // Two-port RAM wrapper, one read and one write port
-// An array above FLOP_BITS is tiled from the platform's register-file macros
-// when CPG_RAM_MACROS is defined, as synthesis does, and is built from flops
-// otherwise. Both give the read data one cycle after the read.
+// An array above the flop limit is tiled from the platform's register-file
+// macros when CPG_RAM_MACROS is defined, as synthesis does, and is built from
+// flops otherwise. Both give the read data one cycle after the read.
+`include "cpg_ram_defs.vh"
+
 module cpg_ram_1r1w #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 256,
@@ -16,12 +18,7 @@ module cpg_ram_1r1w #(
     output [ WIDTH-1:0] rd_data
 );
 
-`ifdef CPG_RAM_MACROS
-  localparam FLOP_BITS = 4096;
-  localparam USE_MACROS = (WIDTH * DEPTH > FLOP_BITS);
-`else
-  localparam USE_MACROS = 0;
-`endif
+  localparam USE_MACROS = `CPG_RAM_USE_MACROS(WIDTH, DEPTH);
 
   generate
     if (USE_MACROS) begin : g_macros
@@ -50,7 +47,8 @@ module cpg_ram_1r1w #(
           mem_reg[wr_addr] <= wr_data;
         end
         if (rd_en) begin
-          rd_data_reg <= mem_reg[rd_addr];
+          // A read past the last word gives zeros, never an index past the array
+          rd_data_reg <= ({1'b0, rd_addr} < DEPTH[ADDR_W:0]) ? mem_reg[rd_addr] : {WIDTH{1'b0}};
         end
       end
 

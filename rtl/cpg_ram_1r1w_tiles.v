@@ -18,10 +18,9 @@ module cpg_ram_1r1w_tiles #(
     output [ WIDTH-1:0] rd_data
 );
 
-  // Macro table, areas in 0.01 um2
+  // Macro table
   localparam KINDS = 3;
-  localparam HALO_UM = 2;
-  localparam FIXED_COST = 100000;
+  localparam WRITE_MASK = 1;
 
   function integer macro_depth(input integer kind);
     case (kind)
@@ -54,45 +53,7 @@ module cpg_ram_1r1w_tiles #(
     endcase
   endfunction
 
-  function integer ceil_div(input integer numerator, input integer denominator);
-    ceil_div = (numerator + denominator - 1) / denominator;
-  endfunction
-
-  // Words per macro word, a power of 2
-  function integer pick_lanes(input integer kind, input integer width);
-    begin
-      pick_lanes = 1;
-      while (2 * pick_lanes * width <= macro_width(
-          kind
-      )) begin
-        pick_lanes = 2 * pick_lanes;
-      end
-    end
-  endfunction
-
-  function integer tile_cost(input integer kind, input integer width, input integer depth);
-    integer footprint;
-    integer lanes;
-    begin
-      footprint = ((macro_x_nm(kind) + 2000 * HALO_UM) / 100) *
-          ((macro_y_nm(kind) + 2000 * HALO_UM) / 100);
-      lanes = pick_lanes(kind, width);
-      tile_cost = ceil_div(ceil_div(depth, lanes), macro_depth(kind)) *
-          ceil_div(lanes * width, macro_width(kind)) * (footprint + FIXED_COST);
-    end
-  endfunction
-
-  function integer pick_kind(input integer width, input integer depth);
-    integer kind;
-    begin
-      pick_kind = 0;
-      for (kind = 1; kind < KINDS; kind = kind + 1) begin
-        if (tile_cost(kind, width, depth) < tile_cost(pick_kind, width, depth)) begin
-          pick_kind = kind;
-        end
-      end
-    end
-  endfunction
+  `include "cpg_ram_tiling.vh"
 
   // Tiling
   localparam KIND = pick_kind(WIDTH, DEPTH);
@@ -107,6 +68,7 @@ module cpg_ram_1r1w_tiles #(
   localparam LOW_W = LANE_W + MACRO_AW;
   localparam WORD_AW = (ADDR_W > LOW_W + ROW_W) ? ADDR_W : LOW_W + ROW_W;
   localparam LINE_W = COLS * MACRO_W;
+  localparam ROW_SLOTS = 1 << (WORD_AW - LOW_W);
 
   wire [WORD_AW-1:0] wr_word;
   wire [WORD_AW-1:0] rd_word;
@@ -118,6 +80,7 @@ module cpg_ram_1r1w_tiles #(
   wire [WORD_AW-LOW_W-1:0] rd_row;
   reg [WORD_AW-LOW_W-1:0] rd_row_reg;
   wire [ROWS*LINE_W-1:0] macro_rdata;
+  reg [ROW_SLOTS*LINE_W-1:0] slot_rdata;
   wire [LINE_W-1:0] line_rdata;
 
   generate
@@ -209,6 +172,13 @@ module cpg_ram_1r1w_tiles #(
     end
   endgenerate
 
-  assign line_rdata = macro_rdata[rd_row_reg*LINE_W+:LINE_W];
+  // Every value of the row field has a slot, and the slots past the last row
+  // read as zeros, so the select never passes the end of the read lines
+  always @(*) begin
+    slot_rdata = {(ROW_SLOTS * LINE_W) {1'b0}};
+    slot_rdata[ROWS*LINE_W-1:0] = macro_rdata;
+  end
+
+  assign line_rdata = slot_rdata[rd_row_reg*LINE_W+:LINE_W];
 
 endmodule

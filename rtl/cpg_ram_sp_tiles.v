@@ -1,8 +1,6 @@
 // One-port RAM tiled from the platform's one-port macros
-// We pick the macro size with the lowest cost over all the tiles it takes,
-// each tile counted by its footprint with the placement halo plus a fixed
-// share for its pins and routing, so a few large macros win over many small
-// ones. Rows of macros split the depth and columns split the width. Only the
+// We pick the macro size with the lowest cost over all the tiles it takes.
+// Rows of macros split the depth and columns split the width. Only the
 // addressed row is enabled, and the row of the last read picks the read data.
 module cpg_ram_sp_tiles #(
     parameter WIDTH  = 32,
@@ -17,10 +15,9 @@ module cpg_ram_sp_tiles #(
     output [ WIDTH-1:0] rdata
 );
 
-  // Macro table, areas in 0.01 um2
+  // Macro table
   localparam KINDS = 9;
-  localparam HALO_UM = 2;
-  localparam FIXED_COST = 100000;
+  localparam WRITE_MASK = 0;
 
   function integer macro_depth(input integer kind);
     case (kind)
@@ -70,31 +67,7 @@ module cpg_ram_sp_tiles #(
     endcase
   endfunction
 
-  function integer ceil_div(input integer numerator, input integer denominator);
-    ceil_div = (numerator + denominator - 1) / denominator;
-  endfunction
-
-  function integer tile_cost(input integer kind, input integer width, input integer depth);
-    integer footprint;
-    begin
-      footprint = ((macro_x_nm(kind) + 2000 * HALO_UM) / 100) *
-          ((macro_y_nm(kind) + 2000 * HALO_UM) / 100);
-      tile_cost = ceil_div(depth, macro_depth(kind)) * ceil_div(width, macro_width(kind)) *
-          (footprint + FIXED_COST);
-    end
-  endfunction
-
-  function integer pick_kind(input integer width, input integer depth);
-    integer kind;
-    begin
-      pick_kind = 0;
-      for (kind = 1; kind < KINDS; kind = kind + 1) begin
-        if (tile_cost(kind, width, depth) < tile_cost(pick_kind, width, depth)) begin
-          pick_kind = kind;
-        end
-      end
-    end
-  endfunction
+  `include "cpg_ram_tiling.vh"
 
   // Tiling
   localparam KIND = pick_kind(WIDTH, DEPTH);
@@ -106,6 +79,7 @@ module cpg_ram_sp_tiles #(
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam WORD_AW = (ADDR_W > MACRO_AW + ROW_W) ? ADDR_W : MACRO_AW + ROW_W;
   localparam LINE_W = COLS * MACRO_W;
+  localparam ROW_SLOTS = 1 << (WORD_AW - MACRO_AW);
 
   wire [WORD_AW-1:0] word_addr;
   wire [LINE_W-1:0] line_wdata;
@@ -113,7 +87,7 @@ module cpg_ram_sp_tiles #(
   wire [WORD_AW-MACRO_AW-1:0] row;
   reg [WORD_AW-MACRO_AW-1:0] row_reg;
   wire [ROWS*LINE_W-1:0] macro_rdata;
-  wire [LINE_W-1:0] line_rdata;
+  reg [ROW_SLOTS*LINE_W-1:0] slot_rdata;
 
   generate
     if (WORD_AW > ADDR_W) begin : g_addr_pad
@@ -163,7 +137,13 @@ module cpg_ram_sp_tiles #(
     end
   endgenerate
 
-  assign line_rdata = macro_rdata[row_reg*LINE_W+:LINE_W];
-  assign rdata = line_rdata[WIDTH-1:0];
+  // Every value of the row field has a slot, and the slots past the last row
+  // read as zeros, so the select never passes the end of the read lines
+  always @(*) begin
+    slot_rdata = {(ROW_SLOTS * LINE_W) {1'b0}};
+    slot_rdata[ROWS*LINE_W-1:0] = macro_rdata;
+  end
+
+  assign rdata = slot_rdata[row_reg*LINE_W+:WIDTH];
 
 endmodule
