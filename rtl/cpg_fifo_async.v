@@ -1,9 +1,10 @@
 // Dual-clock FIFO with Gray-coded pointers and a flop array.
-// The FIFO resets as one unit. A side in reset raises a request that stays up
-// until the other side acknowledges it, so a reset pulse of any length reaches
-// the other domain, and both sides are held while any request or acknowledge
-// is in flight. A pointer is cleared only while the other side is known to be
-// held, so neither side ever samples a pointer that jumps by more than one bit.
+// The FIFO resets as one unit. A side in reset raises a request and keeps it
+// up until a ping bit has made HANDSHAKE_ROUNDS round trips through the other
+// domain, which proves the other side has seen this request, is held and has
+// cleared its pointer. Then the side clears its own pointer and drops the
+// request. Requests and pings cross through synchronizers without reset, so
+// no reset can erase or fake an answer that is still on its way.
 module cpg_fifo_async #(
     parameter WIDTH      = 8,
     parameter DEPTH_LOG2 = 4
@@ -27,62 +28,100 @@ module cpg_fifo_async #(
   localparam [31:0] FULL_MASK_WORD = 3 << (PTR_W - 2);
   localparam [PTR_W-1:0] FULL_MASK = FULL_MASK_WORD[PTR_W-1:0];
 
-  reg  [WIDTH-1:0] mem_reg        [0:DEPTH-1];
+  // A round trip ends only after the far echo changes, which happens on a far
+  // edge, so five round trips after a reset span at least four far edges. The
+  // far side needs three to see the request and clear its pointer, and the
+  // fourth covers a first sample that goes metastable.
+  localparam ROUND_W = 3;
+  localparam [ROUND_W-1:0] HANDSHAKE_ROUNDS = 3'd5;
+  localparam [ROUND_W-1:0] LAST_ROUND = HANDSHAKE_ROUNDS - 3'd1;
+
+  reg  [  WIDTH-1:0] mem_reg        [0:DEPTH-1];
 
   // Write side
-  reg  [PTR_W-1:0] s_wr_bin_reg;
-  reg  [PTR_W-1:0] s_wr_gray_reg;
-  reg              s_req_reg;
-  wire [PTR_W-1:0] s_wr_bin_next;
-  wire [PTR_W-1:0] s_wr_gray_next;
-  wire [PTR_W-1:0] s_rd_gray;
-  wire             s_peer_req;
-  wire             s_peer_ack;
-  wire             s_hold;
-  wire             s_clear;
-  wire             s_full;
-  wire             s_push;
+  reg  [  PTR_W-1:0] s_wr_bin_reg;
+  reg  [  PTR_W-1:0] s_wr_gray_reg;
+  reg                s_req_reg;
+  reg                s_ping_reg;
+  reg  [ROUND_W-1:0] s_round_reg;
+  wire [  PTR_W-1:0] s_wr_bin_next;
+  wire [  PTR_W-1:0] s_wr_gray_next;
+  wire [  PTR_W-1:0] s_rd_gray;
+  wire               s_peer_req;
+  wire               s_peer_ping;
+  wire               s_pong;
+  wire               s_round_done;
+  wire               s_release;
+  wire               s_hold;
+  wire               s_clear;
+  wire               s_full;
+  wire               s_push;
 
   // Read side
-  reg  [PTR_W-1:0] m_rd_bin_reg;
-  reg  [PTR_W-1:0] m_rd_gray_reg;
-  reg              m_req_reg;
-  wire [PTR_W-1:0] m_rd_bin_next;
-  wire [PTR_W-1:0] m_rd_gray_next;
-  wire [PTR_W-1:0] m_wr_gray;
-  wire             m_peer_req;
-  wire             m_peer_ack;
-  wire             m_hold;
-  wire             m_clear;
-  wire             m_empty;
-  wire             m_pop;
+  reg  [  PTR_W-1:0] m_rd_bin_reg;
+  reg  [  PTR_W-1:0] m_rd_gray_reg;
+  reg                m_req_reg;
+  reg                m_ping_reg;
+  reg  [ROUND_W-1:0] m_round_reg;
+  wire [  PTR_W-1:0] m_rd_bin_next;
+  wire [  PTR_W-1:0] m_rd_gray_next;
+  wire [  PTR_W-1:0] m_wr_gray;
+  wire               m_peer_req;
+  wire               m_peer_ping;
+  wire               m_pong;
+  wire               m_round_done;
+  wire               m_release;
+  wire               m_hold;
+  wire               m_clear;
+  wire               m_empty;
+  wire               m_pop;
 
   // Write side reset handshake
-  cpg_sync u_s_peer_req_sync (
+
+  // These synchronizers have no reset, so they always show what the read
+  // side drove a few edges ago, whatever either reset did in between
+  cpg_sync #(
+      .WIDTH(2)
+  ) u_s_peer_sync (
       .clk  (s_clk),
-      .rst_n(s_rst_n),
-      .d    (m_req_reg),
-      .q    (s_peer_req)
+      .rst_n(1'b1),
+      .d    ({m_req_reg, m_ping_reg}),
+      .q    ({s_peer_req, s_peer_ping})
   );
 
-  // The synchronized far request goes back as the acknowledge
-  cpg_sync u_s_peer_ack_sync (
+  // The pong chain is filled with the opposite of the reset ping, so a count
+  // can only start from a value sampled after this reset
+  cpg_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_s_pong_sync (
       .clk  (s_clk),
       .rst_n(s_rst_n),
-      .d    (m_peer_req),
-      .q    (s_peer_ack)
+      .d    (m_peer_ping),
+      .q    (s_pong)
   );
+
+  assign s_round_done = s_req_reg & (s_pong == s_ping_reg);
+  assign s_release    = s_round_done & (s_round_reg == LAST_ROUND);
 
   always @(posedge s_clk) begin
     if (!s_rst_n) begin
-      s_req_reg <= 1'b1;
-    end else if (s_peer_ack) begin
-      s_req_reg <= 1'b0;
+      s_req_reg   <= 1'b1;
+      s_ping_reg  <= 1'b0;
+      s_round_reg <= {ROUND_W{1'b0}};
+    end else if (s_round_done) begin
+      s_ping_reg  <= !s_ping_reg;
+      s_round_reg <= s_round_reg + 1'b1;
+      if (s_release) begin
+        s_req_reg <= 1'b0;
+      end
     end
   end
 
-  assign s_hold  = !s_rst_n | s_req_reg | s_peer_req | s_peer_ack;
-  assign s_clear = (s_req_reg & s_peer_ack) | s_peer_req;
+  // A far request still seen after the far side dropped it only clears a
+  // pointer that is already zero, because this side has been held since the
+  // request first arrived
+  assign s_hold  = !s_rst_n | s_req_reg | s_peer_req;
+  assign s_clear = s_release | s_peer_req;
 
   // Write pointer
   cpg_sync #(
@@ -120,30 +159,43 @@ module cpg_fifo_async #(
   assign s_reset_active = s_hold;
 
   // Read side reset handshake
-  cpg_sync u_m_peer_req_sync (
+  cpg_sync #(
+      .WIDTH(2)
+  ) u_m_peer_sync (
       .clk  (m_clk),
-      .rst_n(m_rst_n),
-      .d    (s_req_reg),
-      .q    (m_peer_req)
+      .rst_n(1'b1),
+      .d    ({s_req_reg, s_ping_reg}),
+      .q    ({m_peer_req, m_peer_ping})
   );
 
-  cpg_sync u_m_peer_ack_sync (
+  cpg_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_m_pong_sync (
       .clk  (m_clk),
       .rst_n(m_rst_n),
-      .d    (s_peer_req),
-      .q    (m_peer_ack)
+      .d    (s_peer_ping),
+      .q    (m_pong)
   );
+
+  assign m_round_done = m_req_reg & (m_pong == m_ping_reg);
+  assign m_release    = m_round_done & (m_round_reg == LAST_ROUND);
 
   always @(posedge m_clk) begin
     if (!m_rst_n) begin
-      m_req_reg <= 1'b1;
-    end else if (m_peer_ack) begin
-      m_req_reg <= 1'b0;
+      m_req_reg   <= 1'b1;
+      m_ping_reg  <= 1'b0;
+      m_round_reg <= {ROUND_W{1'b0}};
+    end else if (m_round_done) begin
+      m_ping_reg  <= !m_ping_reg;
+      m_round_reg <= m_round_reg + 1'b1;
+      if (m_release) begin
+        m_req_reg <= 1'b0;
+      end
     end
   end
 
-  assign m_hold  = !m_rst_n | m_req_reg | m_peer_req | m_peer_ack;
-  assign m_clear = (m_req_reg & m_peer_ack) | m_peer_req;
+  assign m_hold  = !m_rst_n | m_req_reg | m_peer_req;
+  assign m_clear = m_release | m_peer_req;
 
   // Read pointer
   cpg_sync #(
