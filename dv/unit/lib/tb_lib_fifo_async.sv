@@ -14,6 +14,7 @@ module tb_lib_fifo_async;
   integer             transfers;
   integer             reset_count;
   integer             max_cycles;
+  integer             power_on_cycles;
   bit                 swap;
   real                s_half_ns;
   real                m_half_ns;
@@ -47,6 +48,8 @@ module tb_lib_fifo_async;
   reg     [SEQ_W-1:0] seq;
   reg                 s_hold_seen;
   reg                 m_hold_seen;
+  reg                 powered_on = 1'b0;
+  integer             unknown_outputs = 0;
 
   wire                both_held = s_reset_active && m_reset_active;
 
@@ -70,6 +73,10 @@ module tb_lib_fifo_async;
 
   function automatic bit chance(input integer percent);
     chance = ($urandom_range(1, 100) <= percent);
+  endfunction
+
+  function automatic integer max_of(input integer a, input integer b);
+    max_of = (a > b) ? a : b;
   endfunction
 
   task automatic fail(input string message);
@@ -167,6 +174,44 @@ module tb_lib_fifo_async;
     end
   end
 
+  // From X, every output must be known once both power-on resets are over,
+  // and m_data whenever m_valid is high
+  wire s_unknown = $isunknown({s_ready, s_reset_active});
+  wire m_unknown = $isunknown({m_valid, m_reset_active}) || (m_valid && $isunknown(m_data));
+
+  always @(posedge s_clk) begin
+    if (powered_on && s_unknown) begin
+      unknown_outputs = unknown_outputs + 1;
+      fail($sformatf("s_ready %b, s_reset_active %b", s_ready, s_reset_active));
+    end
+  end
+
+  always @(posedge m_clk) begin
+    if (powered_on && m_unknown) begin
+      unknown_outputs = unknown_outputs + 1;
+      fail($sformatf("m_valid %b, m_reset_active %b, m_data %h", m_valid, m_reset_active, m_data));
+    end
+  end
+
+  // Longest hold after the later release, in cycles of each side's own clock
+  realtime last_release = 0;
+  integer  s_hold_max = 0;
+  integer  m_hold_max = 0;
+
+  always @(posedge s_rst_n or posedge m_rst_n) last_release = $realtime;
+
+  always @(posedge s_clk) begin
+    if (s_hold_seen && !s_reset_active && s_rst_n && m_rst_n) begin
+      s_hold_max = max_of(s_hold_max, $rtoi(($realtime - last_release) * 1000.0 / s_period_ps));
+    end
+  end
+
+  always @(posedge m_clk) begin
+    if (m_hold_seen && !m_reset_active && s_rst_n && m_rst_n) begin
+      m_hold_max = max_of(m_hold_max, $rtoi(($realtime - last_release) * 1000.0 / m_period_ps));
+    end
+  end
+
   task automatic s_reset(input integer cycles);
     @(posedge s_clk);
     $display("%t s reset %0d", $realtime, cycles);
@@ -261,6 +306,38 @@ module tb_lib_fifo_async;
     end
   endtask
 
+  // One reset on each side, a few cycles apart in either order, sometimes
+  // overlapping, sometimes with a second reset of the first side
+  task automatic run_reset_pairs;
+    integer i;
+    bit     s_first;
+    for (i = 0; i < reset_count; i = i + 1) begin
+      if (swap && i == reset_count / 2) swap_ratio();
+      repeat ($urandom_range(20, 200)) @(posedge m_clk);
+      new_rates();
+      s_first = chance(50);
+      fork
+        begin
+          if (!s_first) repeat ($urandom_range(0, 6)) @(posedge m_clk);
+          s_reset($urandom_range(1, 3));
+          if (s_first && chance(30)) begin
+            repeat ($urandom_range(0, 6)) @(posedge s_clk);
+            s_reset(1);
+          end
+        end
+        begin
+          if (s_first) repeat ($urandom_range(0, 6)) @(posedge s_clk);
+          m_reset($urandom_range(1, 3));
+          if (!s_first && chance(30)) begin
+            repeat ($urandom_range(0, 6)) @(posedge m_clk);
+            m_reset(1);
+          end
+        end
+      join
+      wait_released();
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
     if (!$value$plusargs("s_period_ps=%d", s_period_ps)) s_period_ps = 2778;
@@ -268,6 +345,7 @@ module tb_lib_fifo_async;
     if (!$value$plusargs("transfers=%d", transfers)) transfers = 3000;
     if (!$value$plusargs("resets=%d", reset_count)) reset_count = 12;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    if (!$value$plusargs("power_on_cycles=%d", power_on_cycles)) power_on_cycles = 4;
     swap = $test$plusargs("swap_ratio");
     s_half_ns = s_period_ps / 2000.0;
     m_half_ns = m_period_ps / 2000.0;
@@ -292,9 +370,10 @@ module tb_lib_fifo_async;
 
     // Power-on reset of both sides
     fork
-      s_reset(4);
-      m_reset(4);
+      s_reset(power_on_cycles);
+      m_reset(power_on_cycles);
     join
+    powered_on = 1'b1;
     wait_released();
 
     case (test_name)
@@ -302,6 +381,7 @@ module tb_lib_fifo_async;
       "reset_mid_traffic": run_reset_alone();
       "reset_overlap": run_reset_overlap();
       "reset_burst": run_reset_burst();
+      "reset_pairs": run_reset_pairs();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -321,8 +401,10 @@ module tb_lib_fifo_async;
       fail($sformatf("only %0d flushes for %0d resets", flushes, reset_count));
     end
 
-    $display("%s: sent %0d, received %0d, flushes %0d, first-cycle pushes %0d", test_name, sent,
-             received, flushes, first_cycle_pushes);
+    $display("%s: sent %0d, received %0d, flushes %0d, first-cycle pushes %0d, unknown outputs %0d",
+             test_name, sent, received, flushes, first_cycle_pushes, unknown_outputs);
+    $display("longest hold after the later release: %0d write-side cycles, %0d read-side cycles",
+             s_hold_max, m_hold_max);
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin

@@ -36,6 +36,42 @@ lib_fifo_async_reset_burst_TOP := tb_lib_fifo_async
 lib_fifo_async_reset_burst_ARGS := +test=reset_burst +resets=40 +s_period_ps=5000 +m_period_ps=6180
 lib_fifo_async_reset_burst_SEED := 11
 
+TESTS += lib_fifo_async_reset_pairs
+lib_fifo_async_reset_pairs_FILES := dv/unit/lib/files.f
+lib_fifo_async_reset_pairs_TOP := tb_lib_fifo_async
+lib_fifo_async_reset_pairs_ARGS := +test=reset_pairs +resets=40 +s_period_ps=5000 +m_period_ps=6180
+lib_fifo_async_reset_pairs_SEED := 12
+
+TESTS += lib_fifo_async_reset_pairs_equal
+lib_fifo_async_reset_pairs_equal_FILES := dv/unit/lib/files.f
+lib_fifo_async_reset_pairs_equal_TOP := tb_lib_fifo_async
+lib_fifo_async_reset_pairs_equal_ARGS := +test=reset_pairs +resets=40 +s_period_ps=5000 +m_period_ps=5000
+lib_fifo_async_reset_pairs_equal_SEED := 13
+
+TESTS += lib_fifo_async_reset_pairs_product
+lib_fifo_async_reset_pairs_product_FILES := dv/unit/lib/files.f
+lib_fifo_async_reset_pairs_product_TOP := tb_lib_fifo_async
+lib_fifo_async_reset_pairs_product_ARGS := +test=reset_pairs +resets=40 +swap_ratio +s_period_ps=2778 +m_period_ps=24438
+lib_fifo_async_reset_pairs_product_SEED := 14
+
+TESTS += lib_fifo_async_reset_pairs_double
+lib_fifo_async_reset_pairs_double_FILES := dv/unit/lib/files.f
+lib_fifo_async_reset_pairs_double_TOP := tb_lib_fifo_async
+lib_fifo_async_reset_pairs_double_ARGS := +test=reset_pairs +resets=40 +swap_ratio +s_period_ps=2778 +m_period_ps=5556
+lib_fifo_async_reset_pairs_double_SEED := 15
+
+TESTS += lib_fifo_async_x_start
+lib_fifo_async_x_start_FILES := dv/unit/lib/files.f
+lib_fifo_async_x_start_TOP := tb_lib_fifo_async
+lib_fifo_async_x_start_ARGS := +test=traffic +power_on_cycles=1 +s_period_ps=2778 +m_period_ps=24438
+lib_fifo_async_x_start_SEED := 16
+
+TESTS += lib_fifo_async_x_start_slow_first
+lib_fifo_async_x_start_slow_first_FILES := dv/unit/lib/files.f
+lib_fifo_async_x_start_slow_first_TOP := tb_lib_fifo_async
+lib_fifo_async_x_start_slow_first_ARGS := +test=traffic +power_on_cycles=1 +s_period_ps=24438 +m_period_ps=2778
+lib_fifo_async_x_start_slow_first_SEED := 17
+
 TESTS += lib_fifo_async_reset_verilator
 lib_fifo_async_reset_verilator_FILES := dv/unit/lib/files.f
 lib_fifo_async_reset_verilator_TOP := tb_lib_fifo_async
