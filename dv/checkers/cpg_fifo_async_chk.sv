@@ -4,6 +4,7 @@ module cpg_fifo_async_chk #(
     parameter DEPTH_LOG2 = 4
 ) (
     input                s_clk,
+    input                s_rst_n,
     input                s_valid,
     input                s_ready,
     input [   WIDTH-1:0] s_data,
@@ -13,6 +14,7 @@ module cpg_fifo_async_chk #(
     input [DEPTH_LOG2:0] s_wr_gray_reg,
     input [DEPTH_LOG2:0] s_rd_gray,
     input                m_clk,
+    input                m_rst_n,
     input                m_valid,
     input                m_ready,
     input [   WIDTH-1:0] m_data,
@@ -86,9 +88,9 @@ module cpg_fifo_async_chk #(
   else $error("write pointer changed more than one bit");
 
   // A clear that moves a pointer must find the other side held, or that side
-  // could sample a multi-bit jump
+  // could sample a multi-bit jump. Both sides are held while it happens.
   s_clear_safe :
-  assert property (@(posedge s_clk) s_clear && s_wr_gray_reg != 0 |-> m_reset_active)
+  assert property (@(posedge s_clk) s_clear && s_wr_gray_reg != 0 |-> s_reset_active && m_reset_active)
   else $error("write pointer cleared while the read side runs");
 
   // Read side
@@ -125,36 +127,83 @@ module cpg_fifo_async_chk #(
   else $error("read pointer changed more than one bit");
 
   m_clear_safe :
-  assert property (@(posedge m_clk) m_clear && m_rd_gray_reg != 0 |-> s_reset_active)
+  assert property (@(posedge m_clk) m_clear && m_rd_gray_reg != 0 |-> m_reset_active && s_reset_active)
   else $error("read pointer cleared while the write side runs");
 
   // Reference queue across the crossing, twice the depth so its indices
   // never line up with the FIFO's own pointers. Each side's index is cleared
-  // with that side's pointer.
+  // with that side's pointer. Every word also carries the number of flushes
+  // before it was written, where a flush is a clear that moves either pointer.
   localparam REF_DEPTH = 2 * DEPTH;
 
-  logic   [WIDTH-1:0] ref_data   [0:REF_DEPTH-1];
+  logic   [WIDTH-1:0] ref_data      [0:REF_DEPTH-1];
+  integer             ref_flushes   [0:REF_DEPTH-1];
   integer             ref_wr = 0;
   integer             ref_rd = 0;
+  integer             s_flushes = 0;
+  integer             m_flushes = 0;
 
   always @(posedge s_clk) begin
     if (s_clear) begin
       ref_wr <= 0;
+      if (s_wr_bin_reg != 0) s_flushes <= s_flushes + 1;
     end else if (s_valid && s_ready) begin
       ref_data[ref_wr] <= s_data;
+      ref_flushes[ref_wr] <= s_flushes + m_flushes;
       ref_wr <= (ref_wr + 1) % REF_DEPTH;
     end
   end
 
   always @(posedge m_clk) begin
-    if (m_clear) ref_rd <= 0;
-    else if (m_valid && m_ready) ref_rd <= (ref_rd + 1) % REF_DEPTH;
+    if (m_clear) begin
+      ref_rd <= 0;
+      if (m_rd_bin_reg != 0) m_flushes <= m_flushes + 1;
+    end else if (m_valid && m_ready) begin
+      ref_rd <= (ref_rd + 1) % REF_DEPTH;
+    end
   end
 
   // every word crosses once, in order, with the data it came in with
   m_data_in_order :
   assert property (@(posedge m_clk) m_valid |-> m_data == ref_data[ref_rd])
   else $error("m_data is not the oldest word written and not yet read");
+
+  // no word written before a flush is read after it
+  m_data_fresh :
+  assert property (@(posedge m_clk) m_valid && m_ready |-> ref_flushes[ref_rd] == s_flushes + m_flushes)
+  else $error("word written before the last flush read");
+
+  // Once both resets are released, both sides leave their hold within
+  // SETTLE_ROUNDS rounds, a round being a write-side edge that follows at
+  // least one read-side edge. The reset proof of the FIFO gives the figure.
+  localparam SETTLE_ROUNDS = 30;
+
+  integer m_ticks = 0;
+  integer m_resets = 0;
+  integer s_seen_ticks = 0;
+  integer s_seen_resets = 0;
+  integer rounds = 0;
+
+  always @(posedge m_clk) begin
+    m_ticks <= m_ticks + 1;
+    if (!m_rst_n) m_resets <= m_resets + 1;
+  end
+
+  always @(posedge s_clk) begin
+    s_seen_ticks  <= m_ticks;
+    s_seen_resets <= m_resets;
+    if (!s_rst_n || !m_rst_n || m_resets != s_seen_resets) begin
+      rounds <= 0;
+    end else if (m_ticks != s_seen_ticks && rounds < SETTLE_ROUNDS) begin
+      rounds <= rounds + 1;
+    end
+  end
+
+  wire settled = rounds >= SETTLE_ROUNDS && s_rst_n && m_rst_n && m_resets == s_seen_resets;
+
+  hold_ends :
+  assert property (@(posedge s_clk) settled |-> !s_reset_active && !m_reset_active)
+  else $error("still held %0d rounds after the last reset", rounds);
 
 endmodule
 
@@ -163,6 +212,7 @@ bind cpg_fifo_async cpg_fifo_async_chk #(
     .DEPTH_LOG2(DEPTH_LOG2)
 ) u_cpg_fifo_async_chk (
     .s_clk         (s_clk),
+    .s_rst_n       (s_rst_n),
     .s_valid       (s_valid),
     .s_ready       (s_ready),
     .s_data        (s_data),
@@ -172,6 +222,7 @@ bind cpg_fifo_async cpg_fifo_async_chk #(
     .s_wr_gray_reg (s_wr_gray_reg),
     .s_rd_gray     (s_rd_gray),
     .m_clk         (m_clk),
+    .m_rst_n       (m_rst_n),
     .m_valid       (m_valid),
     .m_ready       (m_ready),
     .m_data        (m_data),
