@@ -128,11 +128,23 @@ AXI4-Lite slave accepts a transaction offered right after ``rst_n`` rises on
 the fourth rising edge of ``clk`` after the first edge at which ``rst_n`` is
 sampled high, and never earlier.
 
-Inside ``cpg_fifo_async`` each side's reset reaches the other side as a
-request and acknowledge through the synchronizer wrapper. The other side
-therefore sees a reset two to three of its own cycles late, and entries
-written in that window are discarded with the rest of the FIFO's contents. The
-FIFO reports itself in reset for a few cycles after the reset pin is released.
+Inside ``cpg_fifo_async`` a reset of either side raises a request that the
+other side sees through the synchronizer wrapper two to three of its own
+cycles later. From then on the other side is held and its pointer is cleared,
+so entries written in that window are discarded with the rest of the FIFO's
+contents. The side in reset keeps its request up after the release until a
+ping bit has made five round trips through the other domain, which proves that
+the other side is held. It then clears its own pointer and drops the request,
+and the other side leaves its hold two to three of its own cycles later. A
+reset that comes while an earlier one is still being handled starts the count
+again.
+
+Each side reports itself in reset (``s_reset_active``, ``m_reset_active``)
+from its own reset until both of these handshakes are over. Both sides leave
+the hold within 28 cycles of the slower clock after the later of the two
+releases. For example, at 360 MHz and 40.92 MHz the hold ends up to 16 cycles
+of the slower clock (about 135 of the faster) after the release, and with
+equal clocks up to 28 cycles of each.
 
 Register map
 ------------

@@ -51,8 +51,10 @@ therefore sees the drop as a gap in the count and never loses track of time.
 
 The FIFO resets as one unit. Each side's reset is synchronized into the other,
 and both pointers are held at zero until both sides are out of reset and have
-seen each other, which takes a few cycles of the slower clock after the later
-release. The first entry written after an fe reset carries the restart flag.
+seen each other. At 40.92 MHz the hold ends about 16 ``fe_clk`` cycles after
+the later release, and "Clocks and resets" in the Cooperstown-GNSS interface
+specification gives the bound. The first entry written after an fe reset
+carries the restart flag.
 
 Tracking streams
 ----------------
