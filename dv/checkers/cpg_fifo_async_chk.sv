@@ -176,7 +176,7 @@ module cpg_fifo_async_chk #(
   // Once both resets are released, both sides leave their hold within
   // SETTLE_ROUNDS rounds, a round being a write-side edge that follows at
   // least one read-side edge. The reset proof of the FIFO gives the figure.
-  localparam SETTLE_ROUNDS = 30;
+  localparam SETTLE_ROUNDS = 28;
 
   integer m_ticks = 0;
   integer m_resets = 0;
