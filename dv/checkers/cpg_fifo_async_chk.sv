@@ -132,35 +132,34 @@ module cpg_fifo_async_chk #(
 
   // Reference queue across the crossing, twice the depth so its indices
   // never line up with the FIFO's own pointers. Each side's index is cleared
-  // with that side's pointer. Every word also carries the number of flushes
-  // before it was written, where a flush is a clear that moves either pointer.
+  // with that side's pointer. Every word also carries the number of times
+  // both sides were held together before it was written. That only happens
+  // in a reset, which must drop every word written before it.
   localparam REF_DEPTH = 2 * DEPTH;
 
-  logic   [WIDTH-1:0] ref_data      [0:REF_DEPTH-1];
-  integer             ref_flushes   [0:REF_DEPTH-1];
+  logic   [WIDTH-1:0] ref_data                                     [0:REF_DEPTH-1];
+  integer             ref_epoch                                    [0:REF_DEPTH-1];
   integer             ref_wr = 0;
   integer             ref_rd = 0;
-  integer             s_flushes = 0;
-  integer             m_flushes = 0;
+  integer             epoch = 0;
+
+  wire                both_held = s_reset_active && m_reset_active;
+
+  always @(posedge both_held) epoch = epoch + 1;
 
   always @(posedge s_clk) begin
     if (s_clear) begin
       ref_wr <= 0;
-      if (s_wr_bin_reg != 0) s_flushes <= s_flushes + 1;
     end else if (s_valid && s_ready) begin
-      ref_data[ref_wr] <= s_data;
-      ref_flushes[ref_wr] <= s_flushes + m_flushes;
-      ref_wr <= (ref_wr + 1) % REF_DEPTH;
+      ref_data[ref_wr]  <= s_data;
+      ref_epoch[ref_wr] <= epoch;
+      ref_wr            <= (ref_wr + 1) % REF_DEPTH;
     end
   end
 
   always @(posedge m_clk) begin
-    if (m_clear) begin
-      ref_rd <= 0;
-      if (m_rd_bin_reg != 0) m_flushes <= m_flushes + 1;
-    end else if (m_valid && m_ready) begin
-      ref_rd <= (ref_rd + 1) % REF_DEPTH;
-    end
+    if (m_clear) ref_rd <= 0;
+    else if (m_valid && m_ready) ref_rd <= (ref_rd + 1) % REF_DEPTH;
   end
 
   // every word crosses once, in order, with the data it came in with
@@ -168,10 +167,17 @@ module cpg_fifo_async_chk #(
   assert property (@(posedge m_clk) m_valid |-> m_data == ref_data[ref_rd])
   else $error("m_data is not the oldest word written and not yet read");
 
-  // no word written before a flush is read after it
+  // no word written before a reset is read after both sides were held for it
   m_data_fresh :
-  assert property (@(posedge m_clk) m_valid && m_ready |-> ref_flushes[ref_rd] == s_flushes + m_flushes)
-  else $error("word written before the last flush read");
+  assert property (@(posedge m_clk) m_valid && m_ready |-> ref_epoch[ref_rd] == epoch)
+  else $error("word written before the last reset read");
+
+  // A reset while the side is still held after an earlier one
+  s_reset_in_handshake :
+  cover property (@(posedge s_clk) s_rst_n && s_reset_active ##1 !s_rst_n);
+
+  m_reset_in_handshake :
+  cover property (@(posedge m_clk) m_rst_n && m_reset_active ##1 !m_rst_n);
 
   // Once both resets are released, both sides leave their hold within
   // SETTLE_ROUNDS rounds, a round being a write-side edge that follows at
