@@ -1,10 +1,10 @@
-// Dual-clock FIFO with Gray-coded pointers and a flop array.
-// The FIFO resets as one unit. A side in reset raises a request and keeps it
-// up until a ping bit has made HANDSHAKE_ROUNDS round trips through the other
-// domain, which proves the other side has seen this request, is held and has
-// cleared its pointer. Then the side clears its own pointer and drops the
-// request. Requests and pings cross through synchronizers without reset, so
-// no reset can erase or fake an answer that is still on its way.
+// Dual-clock FIFO with Gray-coded pointers and a flop array, reset as one unit.
+// A side in reset raises a request, and the other side holds and clears its
+// pointer while it sees it. The side in reset keeps the request up until a ping
+// bit has made HANDSHAKE_ROUNDS round trips through the other domain, then
+// clears its own pointer and drops the request. Requests and pings cross
+// through synchronizers without reset, so no reset can erase or fake an answer
+// that is still on its way.
 module cpg_fifo_async #(
     parameter WIDTH      = 8,
     parameter DEPTH_LOG2 = 4
