@@ -7,6 +7,7 @@ SYN_UNITS      ?= cpg_bus cpg_fe cpg_time cpg_pred cpg_gen cpg_corr cpg_loop cpg
                   cpg_meas cpg_acq
 SYN_UNIT_L5    ?= 1
 SYN_PATHS      ?= 5
+SYN_ENDPOINTS  ?= 50
 SYN_MACRO_BITS ?= 4096
 SYN_EFFORT     ?= medium
 # 1 writes the inner stages for eqcheck into <run>/stages
@@ -36,7 +37,7 @@ SYN_MACRO_LIBS ?= $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib)
 SYN_MACRO_LEFS ?= $(foreach m,$(SYN_MACROS),$(SYN_PLATFORM)/lef/$(m).lef)
 
 SYN_RUN = gatesyn tools/synth.tcl threads=$(SYN_THREADS) effort=$(SYN_EFFORT) sdc=$(SYN_SDC) \
-          paths=$(SYN_PATHS) macro_bits=$(SYN_MACRO_BITS) libs="$(SYN_LIBS)" \
+          paths=$(SYN_PATHS) endpoints=$(SYN_ENDPOINTS) macro_bits=$(SYN_MACRO_BITS) libs="$(SYN_LIBS)" \
           lefs="$(SYN_LEFS) $(SYN_MACRO_LEFS)" macro_libs="$(SYN_MACRO_LIBS)" dont_use="$(SYN_DONT_USE)"
 
 SYN_HEADER = top\tstatus\tcells\tregisters\tarea_um2\tmacros\tslack_ps\tslack_ideal_ps\ttns_ideal_ps\tlatest_start\tlatest_end

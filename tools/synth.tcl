@@ -18,6 +18,7 @@ array set arg {
   macro_list ""
   stages     ""
   paths      5
+  endpoints  50
 }
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value] || ![info exists arg($name)]} {
@@ -139,7 +140,7 @@ report_results > [file join $reports results.txt]
 report_cell_usage > [file join $reports cells.txt]
 report_estimate -path_count 4 > [file join $reports estimate.txt]
 report_checks -path_count $arg(paths) > [file join $reports paths.txt]
-report_checks -path_count 50 -format end > [file join $reports endpoints.txt]
+report_checks -path_count $arg(endpoints) -format end > [file join $reports endpoints.txt]
 set registers [all_registers -cells]
 if {[llength $registers] > 0} {
   report_checks -from $registers -to $registers -path_count $arg(paths) \
