@@ -71,24 +71,53 @@ module cpg_loop_assist #(
   reg fetch_flushed_reg;
   reg [CW-1:0] pointer_reg;
 
-  // Lookup, first cycle: drop words older than the symbol's word
-  wire [IW-1:0] word = lookup_symbol[`CPG_LOOP_SYM_W-1:7];
-  wire [IDX_W-1:0] look_slot = lookup_channel[IDX_W-1:0];
-  wire [1:0] look_count = (look_slot <= LAST_INDEX) ? count_reg[look_slot] : 2'd0;
-  wire look_head = (look_slot <= LAST_INDEX) ? head_reg[look_slot] : 1'b0;
-  wire [IW-1:0] look_index = (look_slot <= LAST_INDEX) ? index_reg[look_slot] : {IW{1'b0}};
-  wire [IW-1:0] ahead = word - look_index;
-  wire behind = (word < look_index);
-  wire [     1:0] drop = behind ? 2'd0 : (ahead >= {{(IW - 2) {1'b0}}, look_count}) ? look_count :
-      ahead[1:0];
-  wire found = !behind && (ahead < {{(IW - 2) {1'b0}}, look_count});
-  wire slot = look_head ^ drop[0];
-
   // Fetch completion
   wire            commit = (fetch_state_reg == FETCH_DATA) && rd_done_valid && !rd_done_error &&
       !fetch_flushed_reg;
   wire            short = (fetch_state_reg == FETCH_DATA) && rd_done_valid &&
       (rd_done_error || rd_done_count < {3'd0, fetch_count_reg});
+
+  // The intake holds the channel of a lookup from the dump's check on and never
+  // looks up in two cycles in a row. The channel's buffer state is therefore
+  // read a cycle ahead, with that cycle's flush and refill applied, and the
+  // lookup updates the channel through a one-hot select.
+  wire [IDX_W-1:0] look_slot = lookup_channel[IDX_W-1:0];
+  wire look_in_range = (look_slot <= LAST_INDEX);
+  wire flush_hit = flush_valid && flush_channel == lookup_channel;
+  wire commit_hit = commit && fetch_channel_reg == lookup_channel;
+  wire [1:0] count_ahead = look_in_range ? count_reg[look_slot] : 2'd0;
+  wire [IW-1:0] index_ahead = look_in_range ? index_reg[look_slot] : {IW{1'b0}};
+  reg [NUM_CH-1:0] look_select_reg;
+  reg [1:0] look_count_reg;
+  reg look_head_reg;
+  reg [IW-1:0] look_index_reg;
+  reg [IW-1:0] look_index_1_reg;
+  reg [IW-1:0] look_index_2_reg;
+  integer s;
+
+  always @(posedge clk) begin
+    for (s = 0; s < NUM_CH; s = s + 1) begin
+      look_select_reg[s] <= (lookup_channel == s[CW-1:0]);
+    end
+    look_count_reg <= flush_hit ? 2'd0 : count_ahead + (commit_hit ? rd_done_count[1:0] : 2'd0);
+    look_head_reg <= look_in_range ? head_reg[look_slot] : 1'b0;
+    look_index_reg <= flush_hit ? {IW{1'b0}} : index_ahead;
+    look_index_1_reg <= flush_hit ? {{(IW - 1) {1'b0}}, 1'b1} :
+        index_ahead + {{(IW - 1) {1'b0}}, 1'b1};
+    look_index_2_reg <= flush_hit ? {{(IW - 2) {1'b0}}, 2'd2} :
+        index_ahead + {{(IW - 2) {1'b0}}, 2'd2};
+  end
+
+  // Lookup: drop words older than the symbol's word
+  wire [IW-1:0] word = lookup_symbol[`CPG_LOOP_SYM_W-1:7];
+  wire [IW-1:0] ahead = word - look_index_reg;
+  wire behind = (word < look_index_reg);
+  wire [1:0] drop = behind ? 2'd0 :
+      (ahead >= {{(IW - 2) {1'b0}}, look_count_reg}) ? look_count_reg : ahead[1:0];
+  wire found = !behind && (ahead < {{(IW - 2) {1'b0}}, look_count_reg});
+  wire slot = look_head_reg ^ drop[0];
+  wire [IW-1:0] look_index_next = (drop == 2'd2) ? look_index_2_reg :
+      (drop == 2'd1) ? look_index_1_reg : look_index_reg;
 
   integer c;
 
@@ -106,11 +135,11 @@ module cpg_loop_assist #(
           count_reg[c] <= 2'd0;
           index_reg[c] <= {IW{1'b0}};
         end else begin
-          count_reg[c] <= count_reg[c] - ((lookup_valid && lookup_channel == c[CW-1:0]) ? drop : 2'd0) +
+          count_reg[c] <= count_reg[c] - ((lookup_valid && look_select_reg[c]) ? drop : 2'd0) +
               ((commit && fetch_channel_reg == c[CW-1:0]) ? rd_done_count[1:0] : 2'd0);
-          if (lookup_valid && lookup_channel == c[CW-1:0]) begin
+          if (lookup_valid && look_select_reg[c]) begin
             head_reg[c]  <= slot;
-            index_reg[c] <= look_index + {{(IW - 2) {1'b0}}, drop};
+            index_reg[c] <= look_index_next;
           end
         end
         if ((flush_valid && flush_channel == c[CW-1:0]) || (seen_valid && seen_channel == c[CW-1:0])) begin

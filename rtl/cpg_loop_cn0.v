@@ -1,5 +1,5 @@
 // C/N0 of one integration: averaged prompt and noise powers, their logs and the
-// estimate, over ten steps of the integration schedule from FIRST_STEP on
+// estimate, over eleven steps of the integration schedule from FIRST_STEP on
 `include "cpg_loop_defs.vh"
 
 module cpg_loop_cn0 #(
@@ -23,14 +23,29 @@ module cpg_loop_cn0 #(
 );
 
   localparam PW = `CPG_LOOP_POW_W;
-  localparam [5:0] STEP_AVERAGES = FIRST_STEP + 6'd1;
-  localparam [5:0] STEP_SIGNAL = FIRST_STEP + 6'd2;
-  localparam [5:0] STEP_LOG = FIRST_STEP + 6'd3;
-  localparam [5:0] STEP_ESTIMATE = FIRST_STEP + 6'd9;
+  localparam [5:0] STEP_SHIFT = FIRST_STEP + 6'd1;
+  localparam [5:0] STEP_AVERAGES = FIRST_STEP + 6'd2;
+  localparam [5:0] STEP_SIGNAL = FIRST_STEP + 6'd3;
+  localparam [5:0] STEP_LOG = FIRST_STEP + 6'd4;
+  localparam [5:0] STEP_ESTIMATE = FIRST_STEP + 6'd10;
+
+  // The differences and the averages are formed in 32-bit halves, the upper
+  // half one step after the lower, with the carry between them registered.
+  // Each difference is {0, power} - {0, average}, 65 bits with its sign on top.
+  reg [31:0] diff_p_low_reg;
+  reg [31:0] diff_n_low_reg;
+  reg diff_p_carry_reg;
+  reg diff_n_carry_reg;
+  wire [32:0] diff_p_low = {1'b0, power_p[31:0]} + {1'b0, ~avg_p_old[31:0]} + 33'd1;
+  wire [32:0] diff_n_low = {1'b0, power_n[31:0]} + {1'b0, ~avg_n_old[31:0]} + 33'd1;
+  wire [32:0] diff_p_high = {1'b0, power_p[PW-1:32]} + {1'b1, ~avg_p_old[PW-1:32]} +
+      {32'd0, diff_p_carry_reg};
+  wire [32:0] diff_n_high = {1'b0, power_n[PW-1:32]} + {1'b1, ~avg_n_old[PW-1:32]} +
+      {32'd0, diff_n_carry_reg};
+  wire [PW:0] diff_p = {diff_p_high, diff_p_low_reg};
+  wire [PW:0] diff_n = {diff_n_high, diff_n_low_reg};
 
   // A step towards the input never leaves the range of the average
-  wire [PW:0] diff_p = {1'b0, power_p} - {1'b0, avg_p_old};
-  wire [PW:0] diff_n = {1'b0, power_n} - {1'b0, avg_n_old};
   // verilator lint_off UNUSEDSIGNAL
   wire [PW:0] step_p = $signed(diff_p) >>> cn0_avg;
   wire [PW:0] step_n = $signed(diff_n) >>> cn0_avg;
@@ -40,10 +55,14 @@ module cpg_loop_cn0 #(
   reg [PW-1:0] step_n_reg;
   reg [PW-1:0] avg_p_reg;
   reg [PW-1:0] avg_n_reg;
+  reg avg_p_carry_reg;
+  reg avg_n_carry_reg;
   reg [PW-1:0] signal_reg;
   reg signal_ok_reg;
   reg signal_borrow_reg;
   reg signal_negative_reg;
+  wire [32:0] avg_p_low = {1'b0, avg_p_old[31:0]} + {1'b0, step_p_reg[31:0]};
+  wire [32:0] avg_n_low = {1'b0, avg_n_old[31:0]} + {1'b0, step_n_reg[31:0]};
 
   // The signal power is formed in two halves, the low one in STEP_SIGNAL and
   // the high one in STEP_LOG, so the logs take the noise power first.
@@ -51,17 +70,36 @@ module cpg_loop_cn0 #(
   wire [PW-32:0] signal_high = {1'b0, avg_p_reg[PW-1:32]} - {1'b0, avg_n_reg[PW-1:32]} -
       {{(PW - 32) {1'b0}}, signal_borrow_reg};
 
-  // Difference and shift, then the add, then the signal power
+  // Differences, shift, the averages, then the signal power
   always @(posedge clk) begin
     if (busy && step == FIRST_STEP) begin
+      diff_p_low_reg   <= diff_p_low[31:0];
+      diff_n_low_reg   <= diff_n_low[31:0];
+      diff_p_carry_reg <= diff_p_low[32];
+      diff_n_carry_reg <= diff_n_low[32];
+    end
+    if (busy && step == STEP_SHIFT) begin
       step_p_reg <= step_p[PW-1:0];
       step_n_reg <= step_n[PW-1:0];
     end
     if (busy && step == STEP_AVERAGES) begin
-      avg_p_reg <= first ? power_p : avg_p_old + step_p_reg;
-      avg_n_reg <= first ? power_n : avg_n_old + step_n_reg;
+      if (first) begin
+        avg_p_reg       <= power_p;
+        avg_n_reg       <= power_n;
+        avg_p_carry_reg <= 1'b0;
+        avg_n_carry_reg <= 1'b0;
+      end else begin
+        avg_p_reg[31:0] <= avg_p_low[31:0];
+        avg_n_reg[31:0] <= avg_n_low[31:0];
+        avg_p_carry_reg <= avg_p_low[32];
+        avg_n_carry_reg <= avg_n_low[32];
+      end
     end
     if (busy && step == STEP_SIGNAL) begin
+      if (!first) begin
+        avg_p_reg[PW-1:32] <= avg_p_old[PW-1:32] + step_p_reg[PW-1:32] + {31'd0, avg_p_carry_reg};
+        avg_n_reg[PW-1:32] <= avg_n_old[PW-1:32] + step_n_reg[PW-1:32] + {31'd0, avg_n_carry_reg};
+      end
       signal_reg[31:0]  <= signal_low[31:0];
       signal_borrow_reg <= signal_low[32];
     end

@@ -157,8 +157,6 @@ module cpg_loop_intake #(
   wire [SPAN-1:0] fallback_by_index = {{PAD{1'b0}}, fallback};
 
   wire [31:0] assist_start_ch = assist_start_by_index[index*32+:32];
-  wire assisted = assist_en_by_index[index] && (period_reg >= assist_start_ch);
-  wire [31:0] since_start = period_reg - assist_start_ch;
   wire channel_ok = (channel_reg < NUM_CH);
   wire current;
   wire                     good = current && !flags_reg[`CPG_DFLAG_PARTIAL] &&
@@ -189,8 +187,19 @@ module cpg_loop_intake #(
   reg  [       4:0] edge_reg                                                          [0:NUM_CH-1];
   wire [       4:0] index_edge = (index <= LAST_INDEX) ? edge_reg[index] : 5'd0;
 
+  // Channel settings taken in the check, for the dividers that start a cycle
+  // later, so no read by index comes before a subtraction
+  reg  [      31:0] start_sel_reg;
+  reg               assist_en_sel_reg;
+  reg               synced_sel_reg;
+  reg  [       4:0] edge_sel_reg;
+  reg  [    LW-1:0] sym_length_reg;
+  reg  [    LW-1:0] length_reg;
+  reg               divide_start_reg;
+  wire              assisted = assist_en_sel_reg && (period_reg >= start_sel_reg);
+  wire [      31:0] since_start = period_reg - start_sel_reg;
+
   // Dividers: symbol of the stream, position in the integration, histogram bin
-  reg               divide_start;
   reg  [      32:0] reference;
   wire              divide_done;
   // Each divider serves for its quotient or its remainder only, and symbol numbers
@@ -209,8 +218,8 @@ module cpg_loop_intake #(
   always @(*) begin
     if (assisted) begin
       reference = {1'b0, since_start};
-    end else if (index_synced) begin
-      reference = {1'b0, period_reg} + 33'd20 - {28'd0, index_edge};
+    end else if (synced_sel_reg) begin
+      reference = {1'b0, period_reg} + 33'd20 - {28'd0, edge_sel_reg};
     end else begin
       reference = {1'b0, period_reg};
     end
@@ -219,9 +228,9 @@ module cpg_loop_intake #(
   cpg_loop_divmod u_symbol_div (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (divide_start),
+      .start    (divide_start_reg),
       .dividend ({1'b0, since_start}),
-      .divisor  (sym_length),
+      .divisor  (sym_length_reg),
       .done     (divide_done),
       .quotient (symbol_quotient),
       .remainder(symbol_remainder)
@@ -230,9 +239,9 @@ module cpg_loop_intake #(
   cpg_loop_divmod u_position_div (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (divide_start),
+      .start    (divide_start_reg),
       .dividend (reference),
-      .divisor  (int_length),
+      .divisor  (length_reg),
       .done     (position_done),
       .quotient (position_quotient),
       .remainder(position)
@@ -241,7 +250,7 @@ module cpg_loop_intake #(
   cpg_loop_divmod u_bin_div (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (divide_start),
+      .start    (divide_start_reg),
       .dividend ({1'b0, period_reg}),
       .divisor  (5'd20),
       .done     (bin_done),
@@ -252,7 +261,6 @@ module cpg_loop_intake #(
   // Values captured when the dump is judged
   reg                        assisted_reg;
   reg                        fallback_reg;
-  reg  [             LW-1:0] length_reg;
   reg                        fresh_used_reg;
   reg                        found_reg;
   reg                        sign_bit_reg;
@@ -276,22 +284,17 @@ module cpg_loop_intake #(
   );
 
   // Sums of this dump, wiped, in tap order E, P, L, N
-  wire            wiped = assisted_reg && found_reg && !fallback_reg;
-  wire            underrun = assisted_reg && !found_reg && !fallback_reg;
-  wire            negate = wiped && sign_bit_reg;
-  reg  [8*SW-1:0] dump_values;
-  reg  [  AW-1:0] tap_value;
-
-  always @(*) begin
-    for (k = 0; k < 8; k = k + 1) begin
-      tap_value = (k < 6) ? sums_reg[(k+2)*AW+:AW] : sums_reg[(k+4)*AW+:AW];
-      if (k < 6 && negate) begin
-        dump_values[k*SW+:SW] = ~{{(SW - AW) {tap_value[AW-1]}}, tap_value} + 1'b1;
-      end else begin
-        dump_values[k*SW+:SW] = {{(SW - AW) {tap_value[AW-1]}}, tap_value};
-      end
-    end
-  end
+  wire wiped = assisted_reg && found_reg && !fallback_reg;
+  wire underrun = assisted_reg && !found_reg && !fallback_reg;
+  wire negate = wiped && sign_bit_reg;
+  reg [AW-1:0] tap_value;
+  reg [SW-1:0] tap_wide;
+  reg [SW-1:0] acc_base;
+  reg [SW-1:0] operand;
+  reg flip;
+  reg [21:0] low_sum;
+  reg [19:0] high_sum_0;
+  reg [19:0] high_sum_1;
 
   // Integration update
   wire [8*SW-1:0] acc_now = state_now[`CPG_LOOP_IST_ACC];
@@ -304,13 +307,20 @@ module cpg_loop_intake #(
   wire underrun_new = restart ? underrun : (state_now[`CPG_LOOP_IST_UNDERRUN] || underrun);
   wire complete = closing && (count_new == length_reg);
 
+  // A wiped tap is negated as an inverted operand with a carry in, so the late
+  // lookup answer reaches only the operand and not a second adder. The upper
+  // 20 bits are formed for both carries out of the lower 21.
   always @(*) begin
     for (k = 0; k < 8; k = k + 1) begin
-      if (restart) begin
-        acc_new[k*SW+:SW] = dump_values[k*SW+:SW];
-      end else begin
-        acc_new[k*SW+:SW] = acc_now[k*SW+:SW] + dump_values[k*SW+:SW];
-      end
+      tap_value = (k < 6) ? sums_reg[(k+2)*AW+:AW] : sums_reg[(k+4)*AW+:AW];
+      tap_wide = {{(SW - AW) {tap_value[AW-1]}}, tap_value};
+      flip = (k < 6) && negate;
+      acc_base = restart ? {SW{1'b0}} : acc_now[k*SW+:SW];
+      operand = tap_wide ^ {SW{flip}};
+      low_sum = {1'b0, acc_base[20:0]} + {1'b0, operand[20:0]} + {21'd0, flip};
+      high_sum_0 = acc_base[SW-1:21] + operand[SW-1:21];
+      high_sum_1 = acc_base[SW-1:21] + operand[SW-1:21] + 20'd1;
+      acc_new[k*SW+:SW] = {low_sum[21] ? high_sum_1 : high_sum_0, low_sum[20:0]};
     end
   end
 
@@ -440,12 +450,16 @@ module cpg_loop_intake #(
       flags_reg   <= dump_flags[`CPG_DFLAG_OVERRUN:`CPG_DFLAG_INVALID];
     end
     if (state_reg == ST_CHECK) begin
-      assisted_reg   <= assisted;
-      fallback_reg   <= fallback_by_index[index];
-      length_reg     <= int_length;
-      fresh_used_reg <= (index <= LAST_INDEX) ? fresh_reg[index] : 1'b0;
-      found_reg      <= 1'b0;
-      sign_bit_reg   <= 1'b0;
+      start_sel_reg     <= assist_start_ch;
+      assist_en_sel_reg <= assist_en_by_index[index];
+      synced_sel_reg    <= index_synced;
+      edge_sel_reg      <= index_edge;
+      sym_length_reg    <= sym_length;
+      fallback_reg      <= fallback_by_index[index];
+      length_reg        <= int_length;
+      fresh_used_reg    <= (index <= LAST_INDEX) ? fresh_reg[index] : 1'b0;
+      found_reg         <= 1'b0;
+      sign_bit_reg      <= 1'b0;
     end
     if (state_reg == ST_WAIT && lookup_done) begin
       found_reg    <= lookup_found;
@@ -473,8 +487,15 @@ module cpg_loop_intake #(
     end
   end
 
-  always @(*) begin
-    divide_start = (state_reg == ST_CHECK) && good;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      divide_start_reg <= 1'b0;
+    end else begin
+      divide_start_reg <= (state_reg == ST_CHECK) && good;
+    end
+    if (divide_start_reg) begin
+      assisted_reg <= assisted;
+    end
   end
 
   // Fresh flags and bit sync flops
@@ -522,7 +543,8 @@ module cpg_loop_intake #(
   assign current = channel_ok && active_by_index[index] &&
       (run_by_index[index*`CPG_RUN_W+:`CPG_RUN_W] == run_reg);
 
-  assign count_dump = (grant != {NL{1'b0}});
+  // Every grant moves the sequencer to the check, so the dump is counted there
+  assign count_dump = (state_reg == ST_CHECK);
   assign count_stale = (state_reg == ST_CHECK) && !current;
   assign count_partial = (state_reg == ST_CHECK) && current && flags_reg[`CPG_DFLAG_PARTIAL];
   assign count_invalid = (state_reg == ST_CHECK) && current && !flags_reg[`CPG_DFLAG_PARTIAL] &&

@@ -199,8 +199,10 @@ module cpg_loop_integ #(
     end
   end
 
-  wire [`CPG_LOOP_GST_W-1:0] old = (step_reg == 6'd1) ?
-      (fresh_used_reg ? {`CPG_LOOP_GST_W{1'b0}} : state_read) : old_reg;
+  // Only the scaling of aS needs the state at step 1, and it takes it straight
+  // from the RAM, whose read data hold until the write at the last step
+  wire [`CPG_LOOP_GST_W-1:0] old = old_reg;
+  wire [SW-1:0] amp_read = fresh_used_reg ? {SW{1'b0}} : state_read[`CPG_LOOP_GST_AVG_S];
   wire [`CPG_LOOP_LOCK_CODE:0] locks_old = old[`CPG_LOOP_GST_LOCKS];
   wire stats_old = old[`CPG_LOOP_GST_STATS];
 
@@ -305,7 +307,7 @@ module cpg_loop_integ #(
       .IN_W (SW)
   ) u_scale_s (
       .clk   (clk),
-      .values({amp_old, p_q}),
+      .values({amp_read, p_q}),
       .scaled(scaled_s)
   );
 
@@ -418,59 +420,115 @@ module cpg_loop_integ #(
       .product(product)
   );
 
-  // Powers of prompt and noise
+  // Powers of prompt and noise, each second square added in 32-bit halves, the
+  // upper half one step after the lower
   reg [PW-1:0] power_p_reg;
   reg [PW-1:0] power_n_reg;
   reg [  38:0] ratio_q_reg;
+  reg [  31:0] power_high_reg;
+  reg          power_carry_reg;
+  reg          power_noise_reg;
+
+  // The noise sum is flagged a step ahead, so that both sums share one adder
+  // with no step compare in front of it
+  always @(posedge clk) begin
+    power_noise_reg <= (step_reg == 6'd7);
+  end
+
+  wire [63:0] power_base = power_noise_reg ? power_n_reg : power_p_reg;
+  wire [32:0] power_low = {1'b0, power_base[31:0]} + {1'b0, product[31:0]};
+  wire [31:0] power_high = power_base[63:32] + product[63:32];
 
   always @(posedge clk) begin
     if (busy_reg) begin
       case (step_reg)
         6'd4: power_p_reg <= product;
-        6'd5: power_p_reg <= power_p_reg + product;
-        6'd6: power_n_reg <= product;
+        6'd5: begin
+          power_p_reg[31:0] <= power_low[31:0];
+          power_carry_reg   <= power_low[32];
+          power_high_reg    <= power_high;
+        end
+        6'd6: begin
+          power_p_reg[63:32] <= power_high_reg + {31'd0, power_carry_reg};
+          power_n_reg        <= product;
+        end
         6'd7: scaled_amp_reg <= product[38:15];
-        6'd8: power_n_reg <= power_n_reg + product;
-        6'd9: ratio_q_reg <= product[38:0];
+        6'd8: begin
+          power_n_reg[31:0] <= power_low[31:0];
+          power_carry_reg   <= power_low[32];
+          power_high_reg    <= power_high;
+        end
+        6'd9: begin
+          power_n_reg[63:32] <= power_high_reg + {31'd0, power_carry_reg};
+          ratio_q_reg        <= product[38:0];
+        end
         default: begin
         end
       endcase
     end
   end
 
-  // Narrow-band averages, from step 1 on
+  // Narrow-band averages. The magnitudes and the input of aS are taken at step
+  // 0. The average of aS runs in halves split at bit 21, with the difference
+  // in steps 2 and 3 and the sum in steps 4 and 5.
   wire [MW-1:0] mag_i = p_i[SW-1] ? ~p_i_red[MW-1:0] + 1'b1 : p_i_red[MW-1:0];
   wire [MW-1:0] mag_q = p_q[SW-1] ? ~p_q_red[MW-1:0] + 1'b1 : p_q_red[MW-1:0];
+  wire [SW-1:0] amp_input = (wiped || !p_i[SW-1]) ? p_i : ~p_i + 1'b1;
+  reg [MW-1:0] mag_i_reg;
+  reg [MW-1:0] mag_q_reg;
+  reg [SW-1:0] amp_input_reg;
   wire [MW-1:0] avg_i_old = old[`CPG_LOOP_GST_AVG_I];
   wire [MW-1:0] avg_q_old = old[`CPG_LOOP_GST_AVG_Q];
-  wire [  MW:0] diff_i = {1'b0, mag_i} - {1'b0, avg_i_old};
-  wire [  MW:0] diff_q = {1'b0, mag_q} - {1'b0, avg_q_old};
+  wire [MW:0] diff_i = {1'b0, mag_i_reg} - {1'b0, avg_i_old};
+  wire [MW:0] diff_q = {1'b0, mag_q_reg} - {1'b0, avg_q_old};
+  reg [20:0] diff_s_low_reg;
+  reg diff_s_carry_reg;
+  reg avg_s_carry_reg;
+  wire [21:0] diff_s_low = {1'b0, amp_input_reg[20:0]} + {1'b0, ~amp_old[20:0]} + 22'd1;
+  wire [  20:0] diff_s_high = {amp_input_reg[SW-1], amp_input_reg[SW-1:21]} +
+      ~{amp_old[SW-1], amp_old[SW-1:21]} + {20'd0, diff_s_carry_reg};
+  wire [SW:0] diff_s = {diff_s_high, diff_s_low_reg};
   // A step towards the input never leaves the range of the average, so the
   // top bit of each step is dropped
   // verilator lint_off UNUSEDSIGNAL
-  wire [  MW:0] step_i = $signed(diff_i) >>> lock_avg;
-  wire [  MW:0] step_q = $signed(diff_q) >>> lock_avg;
-  wire [SW-1:0] amp_input = (wiped || !p_i[SW-1]) ? p_i : ~p_i + 1'b1;
-  wire [  SW:0] diff_s = {amp_input[SW-1], amp_input} - {amp_old[SW-1], amp_old};
-  wire [  SW:0] step_s = $signed(diff_s) >>> amp_avg;
+  wire [MW:0] step_i = $signed(diff_i) >>> lock_avg;
+  wire [MW:0] step_q = $signed(diff_q) >>> lock_avg;
+  wire [SW:0] step_s = $signed(diff_s) >>> amp_avg;
   // verilator lint_on UNUSEDSIGNAL
-  reg  [MW-1:0] avg_i_new_reg;
-  reg  [SW-1:0] avg_s_new_reg;
-  reg  [MW-1:0] step_i_reg;
-  reg  [MW-1:0] step_q_reg;
-  reg  [SW-1:0] step_s_reg;
+  reg [MW-1:0] avg_i_new_reg;
+  reg [SW-1:0] avg_s_new_reg;
+  reg [MW-1:0] step_i_reg;
+  reg [MW-1:0] step_q_reg;
+  reg [SW-1:0] step_s_reg;
+  wire [21:0] avg_s_low = {1'b0, amp_old[20:0]} + {1'b0, step_s_reg[20:0]};
 
-  // Difference and shift in one step, the add in the next
   always @(posedge clk) begin
+    if (at_step_0) begin
+      mag_i_reg     <= mag_i;
+      mag_q_reg     <= mag_q;
+      amp_input_reg <= amp_input;
+    end
     if (busy_reg && step_reg == 6'd2) begin
-      step_i_reg <= step_i[MW-1:0];
-      step_q_reg <= step_q[MW-1:0];
-      step_s_reg <= step_s[SW-1:0];
+      step_i_reg       <= step_i[MW-1:0];
+      step_q_reg       <= step_q[MW-1:0];
+      diff_s_low_reg   <= diff_s_low[20:0];
+      diff_s_carry_reg <= diff_s_low[21];
     end
     if (busy_reg && step_reg == 6'd3) begin
-      avg_i_new_reg <= stats_old ? avg_i_old + step_i_reg : mag_i;
-      avg_q_new_reg <= stats_old ? avg_q_old + step_q_reg : mag_q;
-      avg_s_new_reg <= stats_old ? amp_old + step_s_reg : amp_input;
+      avg_i_new_reg <= stats_old ? avg_i_old + step_i_reg : mag_i_reg;
+      avg_q_new_reg <= stats_old ? avg_q_old + step_q_reg : mag_q_reg;
+      step_s_reg    <= step_s[SW-1:0];
+    end
+    if (busy_reg && step_reg == 6'd4) begin
+      if (stats_old) begin
+        avg_s_new_reg[20:0] <= avg_s_low[20:0];
+        avg_s_carry_reg     <= avg_s_low[21];
+      end else begin
+        avg_s_new_reg <= amp_input_reg;
+      end
+    end
+    if (busy_reg && step_reg == 6'd5 && stats_old) begin
+      avg_s_new_reg[SW-1:21] <= amp_old[SW-1:21] + step_s_reg[SW-1:21] + {19'd0, avg_s_carry_reg};
     end
   end
 
@@ -561,6 +619,17 @@ module cpg_loop_integ #(
     end
   end
 
+  // The start is flagged a step ahead, away from the divider's operand muxes
+  reg code_div_start_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_div_start_reg <= 1'b0;
+    end else begin
+      code_div_start_reg <= busy_reg && step_reg == STEP_ANGLE - 6'd1;
+    end
+  end
+
   cpg_loop_lindiv #(
       .Y_W  (27),
       .Q_W  (`CPG_LOOP_DLL_W),
@@ -569,7 +638,7 @@ module cpg_loop_integ #(
   ) u_code_div (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (busy_reg && step_reg == STEP_ANGLE),
+      .start      (code_div_start_reg),
       .numerator  ({{2{code_diff[24]}}, code_diff}),
       .denominator({2'd0, code_sum}),
       .done       (code_div_done),
@@ -590,7 +659,9 @@ module cpg_loop_integ #(
   // Terms: rounded and shifted two steps after each product
   reg [ 5:0] shift_now_reg;
   reg [ 5:0] shift_reg;
-  reg [63:0] rounded_reg;
+  reg [31:0] rounded_low_reg;
+  reg [31:0] rounded_high_reg;
+  reg        rounded_carry_reg;
   reg [63:0] term_reg;
 
   reg [ 5:0] shift_ahead;
@@ -612,12 +683,19 @@ module cpg_loop_integ #(
     endcase
   end
 
+  // The rounding add is split at bit 32, and the upper half takes the carry
+  // as the term is shifted
+  wire [32:0] rounded_low = {1'b0, product[31:0]} + {1'b0, half_reg[31:0]};
+  wire [63:0] rounded = {rounded_high_reg + {31'd0, rounded_carry_reg}, rounded_low_reg};
+
   always @(posedge clk) begin
-    shift_now_reg <= shift_ahead;
-    half_reg      <= (shift_ahead == 6'd0) ? 64'd0 : (64'd1 << (shift_ahead - 6'd1));
-    shift_reg     <= shift_now_reg;
-    rounded_reg   <= product + half_reg;
-    term_reg      <= $signed(rounded_reg) >>> shift_reg;
+    shift_now_reg     <= shift_ahead;
+    half_reg          <= (shift_ahead == 6'd0) ? 64'd0 : (64'd1 << (shift_ahead - 6'd1));
+    shift_reg         <= shift_now_reg;
+    rounded_low_reg   <= rounded_low[31:0];
+    rounded_carry_reg <= rounded_low[32];
+    rounded_high_reg  <= product[63:32] + half_reg[63:32];
+    term_reg          <= $signed(rounded) >>> shift_reg;
   end
 
   // Sums of terms
@@ -628,23 +706,61 @@ module cpg_loop_integ #(
   reg  [63:0] d_freq_reg;
   reg  [63:0] d_rate_reg;
   reg  [31:0] d_code_reg;
+  reg         freq_carry_reg;
+  reg         rate_carry_reg;
+
+  // The 64-bit sums run in 32-bit halves. The carry out of a lower half joins
+  // the upper half one step later, so each sum is complete a step after its
+  // last term.
+  // The first term of dF and of dD subtracts the held one, and the step that
+  // ends dF adds its last carry alone. These steps are flagged a step ahead,
+  // so that each sum has one adder and no step compare in front of it.
+  reg         freq_first_reg;
+  reg         freq_last_reg;
+  reg         code_first_reg;
+
+  always @(posedge clk) begin
+    freq_first_reg <= (step_reg == STEP_TERM_P - 6'd1);
+    freq_last_reg  <= (step_reg == STEP_TERM_P + 6'd2);
+    code_first_reg <= (step_reg == STEP_TERM_P + 6'd4);
+  end
+
+  wire [63:0] freq_base = freq_first_reg ? ~term_p_old : d_freq_reg;
+  wire [63:0] freq_term = freq_last_reg ? 64'd0 : term_reg;
+  wire freq_carry = freq_carry_reg && !freq_first_reg;
+  wire [32:0] freq_low = {1'b0, freq_base[31:0]} + {1'b0, freq_term[31:0]} +
+      {32'd0, freq_first_reg};
+  wire [31:0] freq_high = freq_base[63:32] + freq_term[63:32] + {31'd0, freq_carry};
+  wire [32:0] rate_low = {1'b0, d_rate_reg[31:0]} + {1'b0, term_reg[31:0]};
+  wire [31:0] code_base = code_first_reg ? ~term_d_old : d_code_reg;
+  wire [31:0] d_code_next = code_base + term_reg[31:0] + {31'd0, code_first_reg};
 
   always @(posedge clk) begin
     if (busy_reg) begin
       case (step_reg)
-        STEP_TERM_P: begin
-          term_p_reg <= term_reg;
-          d_freq_reg <= term_reg - term_p_old;
+        STEP_TERM_P, STEP_TERM_P + 6'd1, STEP_TERM_P + 6'd2: begin
+          if (step_reg == STEP_TERM_P) begin
+            term_p_reg <= term_reg;
+          end
+          d_freq_reg[31:0]  <= freq_low[31:0];
+          d_freq_reg[63:32] <= freq_high;
+          freq_carry_reg    <= freq_low[32];
         end
-        STEP_TERM_P + 6'd1: d_freq_reg <= d_freq_reg + term_reg;
-        STEP_TERM_P + 6'd2: d_freq_reg <= d_freq_reg + term_reg;
-        STEP_TERM_P + 6'd3: d_rate_reg <= term_reg;
-        STEP_TERM_P + 6'd4: d_rate_reg <= d_rate_reg + term_reg;
+        STEP_TERM_P + 6'd3: begin
+          d_freq_reg[63:32] <= freq_high;
+          d_rate_reg        <= term_reg;
+        end
+        STEP_TERM_P + 6'd4: begin
+          d_rate_reg[31:0]  <= rate_low[31:0];
+          d_rate_reg[63:32] <= d_rate_reg[63:32] + term_reg[63:32];
+          rate_carry_reg    <= rate_low[32];
+        end
         STEP_TERM_P + 6'd5: begin
+          d_rate_reg[63:32] <= d_rate_reg[63:32] + {31'd0, rate_carry_reg};
           term_d_reg <= term_reg[31:0];
-          d_code_reg <= term_reg[31:0] - term_d_old;
+          d_code_reg <= d_code_next;
         end
-        STEP_TERM_P + 6'd6: d_code_reg <= d_code_reg + term_reg[31:0];
+        STEP_TERM_P + 6'd6: d_code_reg <= d_code_next;
         default: begin
         end
       endcase
