@@ -222,6 +222,7 @@ module cpg_pred #(
   // registers
   reg     [         DW-1:0] fetch_count_reg;
   reg     [         DW-1:0] entry_count_reg;
+  reg     [         CW-1:0] entry_add_reg;
   reg     [         DW-1:0] error_count_reg;
   reg     [         TW-1:0] level_target_reg;
 
@@ -251,6 +252,7 @@ module cpg_pred #(
     if (!rst_n) begin
       fetch_count_reg  <= {DW{1'b0}};
       entry_count_reg  <= {DW{1'b0}};
+      entry_add_reg    <= {CW{1'b0}};
       error_count_reg  <= {DW{1'b0}};
       level_target_reg <= {TW{1'b0}};
       reg_rsp_valid    <= 1'b0;
@@ -260,9 +262,12 @@ module cpg_pred #(
       if (fetch_pulse) begin
         fetch_count_reg <= fetch_count_reg + 1'b1;
       end
-      if (commit_valid && !pick_bit(flush, commit_target)) begin
-        entry_count_reg <= entry_count_reg + {{(DW - CW) {1'b0}}, commit_count};
-      end
+      // The entries that join are counted a cycle later, so the time break
+      // port reaches only a register and not the counter's adder
+      entry_add_reg <= (commit_valid && !pick_bit(
+          flush, commit_target
+      )) ? commit_count : {CW{1'b0}};
+      entry_count_reg <= entry_count_reg + {{(DW - CW) {1'b0}}, entry_add_reg};
       if (error_pulse) begin
         error_count_reg <= error_count_reg + 1'b1;
       end

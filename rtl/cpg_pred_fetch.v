@@ -91,13 +91,21 @@ module cpg_pred_fetch #(
     end
   end
 
+  // The choice is made on the enables of the cycle before and offered for one
+  // cycle. The offer is taken only if its target is still enabled and no time
+  // break is high, so those ports reach no round-robin logic. Its queue can
+  // only have gained room since, and the room is read again as it is taken.
   // No choice is made while a commit is being added, as its level is not yet
   // counted and the target could be asked for more than it has room for.
-  wire [NT-1:0] eligible = target_enable & has_room & ~resting_reg & {NT{!time_break}};
+  reg  [NT-1:0] enable_reg;
+  reg           offer_reg;
+  reg  [TW-1:0] offer_target_reg;
+  wire [NT-1:0] eligible = enable_reg & has_room & ~resting_reg;
   wire [NT-1:0] grant;
   reg  [TW-1:0] grant_target;
-  reg  [CW-1:0] grant_count;
-  reg  [QL-1:0] grant_head;
+  reg  [CW-1:0] offer_count;
+  reg  [QL-1:0] offer_head;
+  wire          take_offer = offer_reg && pick_bit(target_enable, offer_target_reg) && !time_break;
 
   cpg_gen_arbiter #(
       .N(NT)
@@ -105,20 +113,34 @@ module cpg_pred_fetch #(
       .clk    (clk),
       .rst_n  (rst_n),
       .request(eligible),
-      .enable ((state_reg == STATE_IDLE) && !commit_valid),
+      .enable ((state_reg == STATE_IDLE) && !commit_valid && !offer_reg),
       .grant  (grant)
   );
 
   always @(*) begin
     grant_target = {TW{1'b0}};
-    grant_count  = {CW{1'b0}};
-    grant_head   = {QL{1'b0}};
+    offer_count  = {CW{1'b0}};
+    offer_head   = {QL{1'b0}};
     for (t = 0; t < NT; t = t + 1) begin
       if (grant[t]) begin
         grant_target = t[TW-1:0];
-        grant_count  = queue_count[t*CW+:CW];
-        grant_head   = queue_head[t*QL+:QL];
       end
+      if (offer_target_reg == t[TW-1:0]) begin
+        offer_count = queue_count[t*CW+:CW];
+        offer_head  = queue_head[t*QL+:QL];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg       <= {NT{1'b0}};
+      offer_reg        <= 1'b0;
+      offer_target_reg <= {TW{1'b0}};
+    end else begin
+      enable_reg       <= target_enable;
+      offer_reg        <= |grant;
+      offer_target_reg <= grant_target;
     end
   end
 
@@ -160,11 +182,11 @@ module cpg_pred_fetch #(
 
       case (state_reg)
         STATE_IDLE: begin
-          if (|grant) begin
+          if (take_offer) begin
             state_reg    <= STATE_REQUEST;
-            target_reg   <= grant_target;
-            room_reg     <= DEPTH - grant_count;
-            slot_reg     <= grant_head + grant_count[QL-1:0];
+            target_reg   <= offer_target_reg;
+            room_reg     <= DEPTH - offer_count;
+            slot_reg     <= offer_head + offer_count[QL-1:0];
             dropped_reg  <= 1'b0;
             odd_beat_reg <= 1'b0;
           end
