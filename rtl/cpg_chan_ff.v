@@ -78,6 +78,8 @@ module cpg_chan_ff #(
   localparam [BW-1:0] ONE_BLOCK = 1;
   localparam [BW-1:0] TWO_BLOCKS = 2;
 
+  `include "cpg_chan_ff_add.vh"
+
   // answer codes, after the refusal codes of channel control
   localparam [3:0] REASON_NONE = 4'd0;
   localparam [3:0] REASON_TIME_BREAK = 4'd5;
@@ -390,7 +392,26 @@ module cpg_chan_ff #(
   // bin and rate hypothesis of the peak
   wire signed [ 4:0] bin_index = $signed({1'b0, bin_reg}) - 5'sd8;
   wire signed [ 2:0] rate_index = $signed({1'b0, rate_index_reg}) - 3'sd2;
-  wire signed [37:0] bin_product = bin_index * $signed({1'b0, bin_spacing_reg});
+  // The bin offset is formed in two halves of the spacing. They are taken every
+  // cycle from the seed, which stands one cycle before ST_OFFSET, and joined
+  // there by the carry-select add.
+  wire signed [21:0] bin_low = bin_index * $signed({1'b0, bin_spacing_reg[15:0]});
+  wire signed [21:0] bin_high = bin_index * $signed({1'b0, bin_spacing_reg[31:16]});
+  reg signed  [21:0] bin_low_reg;
+  reg signed  [21:0] bin_high_reg;
+
+  always @(posedge clk) begin
+    bin_low_reg  <= bin_low;
+    bin_high_reg <= bin_high;
+  end
+
+  // Only bits 37:0 of the 64-bit sum are the product
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] bin_sum = add_split(
+      {{42{bin_low_reg[21]}}, bin_low_reg}, {{26{bin_high_reg[21]}}, bin_high_reg, 16'd0}, 1'b0
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [37:0] bin_product = bin_sum[37:0];
   wire signed [34:0] rate_product = rate_index * $signed(rate_step_reg);
 
   always @(posedge clk) begin
@@ -416,13 +437,13 @@ module cpg_chan_ff #(
       jerk_reg     <= seed_word(ho_rsp_seed, 15);
       code_seg_reg <= seed_word(ho_rsp_seed, 16);
     end else if (state_reg == ST_SETUP) begin
-      freq_o_reg <= freq_o_reg + bin_offset_reg;
+      freq_o_reg <= add_split(freq_o_reg, bin_offset_reg, 1'b0);
       rate_o_reg <= rate_o_reg + rate_offset_reg;
       blk_reg    <= start_block_reg;
     end else if (act_split_end) begin
       blk_reg      <= blk_reg + ONE_BLOCK;
       freq_p_reg   <= head_freq_end;
-      freq_o_reg   <= freq_o_reg + freq_o_step;
+      freq_o_reg   <= add_split(freq_o_reg, freq_o_step, 1'b0);
       rate_p_reg   <= head_rate_end;
       jerk_reg     <= head_jerk;
       code_seg_reg <= head_code;
@@ -433,8 +454,8 @@ module cpg_chan_ff #(
       code_seg_reg <= head_code;
     end else if (act_block) begin
       blk_reg    <= blk_reg + ONE_BLOCK;
-      freq_p_reg <= freq_p_reg + freq_p_step;
-      freq_o_reg <= freq_o_reg + freq_o_step;
+      freq_p_reg <= add_split(freq_p_reg, freq_p_step, 1'b0);
+      freq_o_reg <= add_split(freq_o_reg, freq_o_step, 1'b0);
       rate_p_reg <= rate_p_reg + {{(RW - JW) {jerk_reg[JW-1]}}, jerk_reg};
     end
   end
@@ -495,7 +516,7 @@ module cpg_chan_ff #(
       piece_steps_reg    <= delay_steps;
     end else if (act_split_end) begin
       piece_freq_p_reg   <= head_freq;
-      piece_freq_o_reg   <= freq_o_reg + head_offset_step;
+      piece_freq_o_reg   <= add_split(freq_o_reg, head_offset_step, 1'b0);
       piece_rate_p_reg   <= head_rate;
       piece_code_seg_reg <= head_code;
       piece_steps_reg    <= 13'd1024 - {3'd0, head_offset};

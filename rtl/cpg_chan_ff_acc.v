@@ -35,13 +35,23 @@ module cpg_chan_ff_acc (
   localparam XW = `CPG_CHIP_W + `CPG_CODE_FRAC_W;
   localparam SW = `CPG_SEC_INDEX_W;
 
+  `include "cpg_chan_ff_add.vh"
+
   // carrier phase
   reg [HALF-1:0] low_reg;
   reg [HALF-1:0] high_reg;
   reg [HALF-1:0] high_step_reg;
   reg carry_reg;
 
-  wire [HALF:0] low_sum = {1'b0, low_reg} + {1'b0, phase_step[HALF-1:0]};
+  // The top bits of the 64-bit forms are zero and not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] low_sum = add_split(
+      {{(64 - HALF) {1'b0}}, low_reg}, {{(64 - HALF) {1'b0}}, phase_step[HALF-1:0]}, 1'b0
+  );
+  wire [63:0] high_sum = add_split(
+      {{(64 - HALF) {1'b0}}, high_reg}, {{(64 - HALF) {1'b0}}, high_step_reg}, carry_reg
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (init) begin
@@ -55,7 +65,7 @@ module cpg_chan_ff_acc (
       end
       carry_reg     <= phase_valid & low_sum[HALF];
       high_step_reg <= phase_valid ? phase_step[`CPG_PHASE_W-1:HALF] : {HALF{1'b0}};
-      high_reg      <= high_reg + high_step_reg + {{(HALF - 1) {1'b0}}, carry_reg};
+      high_reg      <= high_sum[HALF-1:0];
     end
   end
 
@@ -67,12 +77,33 @@ module cpg_chan_ff_acc (
   wire [XW+1:0] span = {2'b00, code_len, {`CPG_CODE_FRAC_W{1'b0}}};
   wire [XW+1:0] position = {2'b00, position_reg};
   wire [XW+1:0] step = {{(XW + 2 - 53) {1'b0}}, code_step};
-  // The top bits of the plain sums are zero whenever they are chosen
+  // Each sum runs at 64 bits through the carry-select add, the three-term ones
+  // after a carry-save step. Only the low XW + 2 bits are read, and the top
+  // bits of the plain sums are zero whenever they are chosen.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [XW+1:0] ahead = position + step;
-  wire [XW+1:0] ahead_wrapped = position + step - span;
-  wire [XW+1:0] back = position - step;
-  wire [XW+1:0] back_wrapped = position - step + span;
+  wire [63:0] position_wide = {{(62 - XW) {1'b0}}, position};
+  wire [63:0] step_wide = {{(62 - XW) {1'b0}}, step};
+  wire [63:0] span_wide = {{(62 - XW) {1'b0}}, span};
+  wire [63:0] up_save = position_wide ^ step_wide ^ ~span_wide;
+  wire [63:0] up_carry = {
+    (position_wide[62:0] & step_wide[62:0]) | (position_wide[62:0] & ~span_wide[62:0]) |
+        (step_wide[62:0] & ~span_wide[62:0]),
+    1'b0
+  };
+  wire [63:0] down_save = position_wide ^ ~step_wide ^ span_wide;
+  wire [63:0] down_carry = {
+    (position_wide[62:0] & ~step_wide[62:0]) | (position_wide[62:0] & span_wide[62:0]) |
+        (~step_wide[62:0] & span_wide[62:0]),
+    1'b0
+  };
+  wire [63:0] ahead_sum = add_split(position_wide, step_wide, 1'b0);
+  wire [63:0] ahead_wrapped_sum = add_split(up_save, up_carry, 1'b1);
+  wire [63:0] back_sum = add_split(position_wide, ~step_wide, 1'b1);
+  wire [63:0] back_wrapped_sum = add_split(down_save, down_carry, 1'b1);
+  wire [XW+1:0] ahead = ahead_sum[XW+1:0];
+  wire [XW+1:0] ahead_wrapped = ahead_wrapped_sum[XW+1:0];
+  wire [XW+1:0] back = back_sum[XW+1:0];
+  wire [XW+1:0] back_wrapped = back_wrapped_sum[XW+1:0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire wrap_up = !ahead_wrapped[XW+1];
   wire wrap_down = back[XW+1];

@@ -31,6 +31,8 @@ module cpg_chan_ff_rate #(
   localparam FW = `CPG_FREQ_W;
   localparam DEPTH = 7;
 
+  `include "cpg_chan_ff_add.vh"
+
   reg [DEPTH-1:0] valid_reg;
   reg [DEPTH*TAG_W-1:0] tag_reg;
 
@@ -135,20 +137,33 @@ module cpg_chan_ff_rate #(
     steps5_reg <= steps4_reg;
   end
 
-  // stage 6: step products on the low seven and high six bits of the count
-  reg [46:0] step_low6_reg;
-  reg [45:0] step_high6_reg;
+  // stage 6: step products on the low seven and high six bits of the count,
+  // each in two parts split at bit 20 of the rate
+  reg [26:0] step_ll6_reg;
+  reg [26:0] step_hl6_reg;
+  reg [25:0] step_lh6_reg;
+  reg [25:0] step_hh6_reg;
 
   always @(posedge clk) begin
-    step_low6_reg  <= rate5_reg * steps5_reg[6:0];
-    step_high6_reg <= rate5_reg * steps5_reg[12:7];
+    step_ll6_reg <= rate5_reg[19:0] * steps5_reg[6:0];
+    step_hl6_reg <= rate5_reg[GW-1:20] * steps5_reg[6:0];
+    step_lh6_reg <= rate5_reg[19:0] * steps5_reg[12:7];
+    step_hh6_reg <= rate5_reg[GW-1:20] * steps5_reg[12:7];
   end
 
-  // stage 7
+  // stage 7: the four parts, reduced by two carry-save steps
   reg [52:0] step7_reg;
+  wire [127:0] step_a = save_carry(
+      {37'd0, step_ll6_reg}, {17'd0, step_hl6_reg, 20'd0}, {31'd0, step_lh6_reg, 7'd0}
+  );
+  wire [127:0] step_b = save_carry(step_a[63:0], step_a[127:64], {11'd0, step_hh6_reg, 27'd0});
+  // The step stays below 2^53, so the top bits of the sum are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] step_sum = add_split(step_b[63:0], step_b[127:64], 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    step7_reg <= {6'd0, step_low6_reg} + {step_high6_reg[45:0], 7'd0};
+    step7_reg <= step_sum[52:0];
   end
 
   assign out_valid = valid_reg[DEPTH-1];

@@ -43,6 +43,8 @@ module cpg_chan_ff_seg (
   localparam FW = `CPG_FREQ_W;
   localparam RW = `CPG_RATE_W;
 
+  `include "cpg_chan_ff_add.vh"
+
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_LOOKUP = 3'd1;
   localparam [2:0] ST_WAIT = 3'd2;
@@ -60,16 +62,21 @@ module cpg_chan_ff_seg (
   // head copy
   reg [`CPG_BLOCK_W-1:0] block_reg;
   reg [9:0] offset_reg;
+  reg [10:0] rest_reg;
   reg [FW-1:0] freq_reg;
   reg [RW-1:0] rate_reg;
   reg [`CPG_JERK_W-1:0] jerk_reg;
   reg [`CPG_CODE_CORR_W-1:0] code_reg;
 
   // products and sums
-  reg [61:0] freq_low_reg;
-  reg [57:0] freq_high_reg;
-  reg [61:0] offset_low_reg;
-  reg [57:0] offset_high_reg;
+  reg [35:0] freq_low_low_reg;
+  reg [34:0] freq_low_high_reg;
+  reg [34:0] freq_high_low_reg;
+  reg [29:0] freq_high_high_reg;
+  reg [35:0] offset_low_low_reg;
+  reg [34:0] offset_low_high_reg;
+  reg [34:0] offset_high_low_reg;
+  reg [29:0] offset_high_high_reg;
   reg [FW-1:0] freq_end_reg;
   reg [RW-1:0] rate_end_reg;
   reg [FW-1:0] offset_step_reg;
@@ -121,6 +128,7 @@ module cpg_chan_ff_seg (
     if (state_reg == ST_WAIT && seg_rsp_valid) begin
       block_reg  <= switch_sample[41:10];
       offset_reg <= switch_sample[9:0];
+      rest_reg   <= 11'd1024 - {1'b0, switch_sample[9:0]};
       freq_reg   <= seg_rsp_data[`CPG_SEG_FREQ];
       rate_reg   <= seg_rsp_data[`CPG_SEG_RATE];
       jerk_reg   <= seg_rsp_data[`CPG_SEG_JERK];
@@ -129,7 +137,7 @@ module cpg_chan_ff_seg (
   end
 
   // n2 = 1024 - n1 samples run on the new segment, n1 on the old offset rate
-  wire [10:0] rest = 11'd1024 - {1'b0, offset_reg};
+  wire [10:0] rest = rest_reg;
   wire signed [55:0] rate_step = rate_reg[RW-1:`CPG_RATE_SHIFT];
   wire signed [55:0] offset_rate = rate_o_step;
   wire signed [6:0] rest_low = {1'b0, rest[5:0]};
@@ -137,22 +145,47 @@ module cpg_chan_ff_seg (
   wire signed [6:0] before_low = {1'b0, offset_reg[5:0]};
   wire signed [5:0] before_high = {2'b0, offset_reg[9:6]};
 
+  // Each product is taken in two parts, split at bit 28 of the rate, so that no
+  // product needs a carry across its full width. The sum state joins them.
+  wire signed [28:0] rate_part_low = {1'b0, rate_step[27:0]};
+  wire signed [27:0] rate_part_high = rate_step[55:28];
+  wire signed [28:0] offset_part_low = {1'b0, offset_rate[27:0]};
+  wire signed [27:0] offset_part_high = offset_rate[55:28];
+
   always @(posedge clk) begin
     if (state_reg == ST_PRODUCT) begin
-      freq_low_reg    <= rate_step * rest_low;
-      freq_high_reg   <= rate_step * rest_high;
-      offset_low_reg  <= offset_rate * before_low;
-      offset_high_reg <= offset_rate * before_high;
-      rate_end_reg    <= rate_reg + {{(RW - `CPG_JERK_W) {jerk_reg[`CPG_JERK_W-1]}}, jerk_reg};
+      freq_low_low_reg     <= rate_part_low * rest_low;
+      freq_low_high_reg    <= rate_part_high * rest_low;
+      freq_high_low_reg    <= rate_part_low * rest_high;
+      freq_high_high_reg   <= rate_part_high * rest_high;
+      offset_low_low_reg   <= offset_part_low * before_low;
+      offset_low_high_reg  <= offset_part_high * before_low;
+      offset_high_low_reg  <= offset_part_low * before_high;
+      offset_high_high_reg <= offset_part_high * before_high;
+      rate_end_reg         <= rate_reg + {{(RW - `CPG_JERK_W) {jerk_reg[`CPG_JERK_W-1]}}, jerk_reg};
     end
   end
 
+  // The parts are reduced to two words by carry-save steps before the add
+  wire [FW-1:0] end_0 = freq_reg;
+  wire [FW-1:0] end_1 = {{(FW - 36) {freq_low_low_reg[35]}}, freq_low_low_reg};
+  wire [FW-1:0] end_2 = {{(FW - 63) {freq_low_high_reg[34]}}, freq_low_high_reg, 28'd0};
+  wire [FW-1:0] end_3 = {{(FW - 41) {freq_high_low_reg[34]}}, freq_high_low_reg, 6'd0};
+  wire [FW-1:0] end_4 = {freq_high_high_reg, 34'd0};
+  wire [ 127:0] end_a = save_carry(end_1, end_2, end_3);
+  wire [ 127:0] end_b = save_carry(end_a[63:0], end_a[127:64], end_4);
+  wire [ 127:0] end_c = save_carry(end_b[63:0], end_b[127:64], end_0);
+  wire [FW-1:0] step_1 = {{(FW - 36) {offset_low_low_reg[35]}}, offset_low_low_reg};
+  wire [FW-1:0] step_2 = {{(FW - 63) {offset_low_high_reg[34]}}, offset_low_high_reg, 28'd0};
+  wire [FW-1:0] step_3 = {{(FW - 41) {offset_high_low_reg[34]}}, offset_high_low_reg, 6'd0};
+  wire [FW-1:0] step_4 = {offset_high_high_reg, 34'd0};
+  wire [ 127:0] step_a = save_carry(step_1, step_2, step_3);
+  wire [ 127:0] step_b = save_carry(step_a[63:0], step_a[127:64], step_4);
+
   always @(posedge clk) begin
     if (state_reg == ST_SUM) begin
-      freq_end_reg <= freq_reg + {{(FW - 62) {freq_low_reg[61]}}, freq_low_reg} +
-          {freq_high_reg, 6'd0};
-      offset_step_reg <= {{(FW - 62) {offset_low_reg[61]}}, offset_low_reg} +
-          {offset_high_reg, 6'd0};
+      freq_end_reg    <= add_split(end_c[63:0], end_c[127:64], 1'b0);
+      offset_step_reg <= add_split(step_b[63:0], step_b[127:64], 1'b0);
     end
   end
 
