@@ -76,6 +76,8 @@ module cpg_acqmf_nco (
   localparam GW = `CPG_CODE_RATE_W;
   localparam CW = `CPG_CHIP_W;
   localparam XW = `CPG_SEC_INDEX_W;
+
+  `include "cpg_acqmf_add.vh"
   localparam WA = `CPG_CODE_WORD_ADDR_W;
 
   localparam [3:0] E_IDLE = 4'd0;
@@ -109,7 +111,6 @@ module cpg_acqmf_nco (
 
   // event working values
   reg  [ FW-1:0] freq_next_reg;
-  reg  [ FW-1:0] fo_next_reg;
   reg  [ FW-1:0] rate_p_next_reg;
   reg  [   31:0] jerk_next_reg;
   reg  [   31:0] code_seg_next_reg;
@@ -163,8 +164,18 @@ module cpg_acqmf_nco (
   localparam AW = FW + 32 - AID_SHIFT;
 
   wire [AW-1:0] aid_term = mul_product[FW+31:AID_SHIFT];
-  wire [  GW-1:0] aided_rate = code_nom + {{(GW - AW) {aid_term[AW-1]}}, aid_term} +
-      {{(GW - 32) {code_seg_next_reg[31]}}, code_seg_next_reg};
+  // The three terms are reduced to two by a carry-save step before the add.
+  // Only the low GW bits of the 64-bit forms are read.
+  wire [63:0] aid_wide = {{(64 - AW) {aid_term[AW-1]}}, aid_term};
+  wire [63:0] nom_wide = {{(64 - GW) {1'b0}}, code_nom};
+  wire [63:0] seg_wide = {{32{code_seg_next_reg[31]}}, code_seg_next_reg};
+  wire [63:0] aid_save = aid_wide ^ nom_wide ^ seg_wide;
+  wire [62:0] aid_majority = (aid_wide[62:0] & nom_wide[62:0]) | (aid_wide[62:0] & seg_wide[62:0]) |
+      (nom_wide[62:0] & seg_wide[62:0]);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [64:0] aided_sum = add_split(aid_save, {aid_majority, 1'b0}, 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GW-1:0] aided_rate = aided_sum[GW-1:0];
 
   // Code start half a step back: C_S - floor(G / 2), borrowing from the chip
   // and, at chip 0, from the period, secondary index and symbol position
@@ -272,7 +283,16 @@ module cpg_acqmf_nco (
 
   wire window_ok = (&word_ok_reg) && (sec_none || (&sec_ok_reg));
 
-  wire [`CPG_CODE_FRAC_W:0] back_diff = {1'b0, code_frac} - {2'b00, code_rate_reg[GW-1:1]};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [64:0] back_sum = add_split(
+      {
+        {(64 - `CPG_CODE_FRAC_W) {1'b0}}, code_frac
+      },
+      ~{{(65 - GW) {1'b0}}, code_rate_reg[GW-1:1]},
+      1'b1
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`CPG_CODE_FRAC_W:0] back_diff = back_sum[`CPG_CODE_FRAC_W:0];
   wire back_borrow = back_diff[`CPG_CODE_FRAC_W];
   wire back_epoch = back_borrow && (code_chip == {CW{1'b0}});
   wire [XW-1:0] back_sec_last = sec_len[XW-1:0] - 1'b1;
@@ -448,6 +468,26 @@ module cpg_acqmf_nco (
   wire [FW-1:0] seg_rate = seg_data[`CPG_SEG_RATE];
   wire [FW-1:0] fo_now = {fo_high_reg, fo_low_reg};
 
+  // The start frequency is added in halves, the upper one taking the carry in
+  // E_INIT, before the multiplier reads it
+  wire [FW-1:0] first_freq = seg_first[`CPG_SEG_FREQ];
+  wire [32:0] first_low_sum = {1'b0, first_freq[31:0]} + {1'b0, freq_o[31:0]};
+  reg first_carry_reg;
+
+  // The event's next frequency is added in E_EV_CALC as a lower half with its
+  // carry and an upper half without it, and E_EV_RATE adds the carry to the
+  // chosen upper half. The segment, the offset frequency and the carrier all
+  // hold over both states.
+  reg [31:0] seg_low_reg;
+  reg [1:0] seg_carry_reg;
+  reg [31:0] seg_high_reg;
+  reg [31:0] carrier_low_reg;
+  reg carrier_carry_reg;
+  reg [31:0] carrier_high_reg;
+  wire [33:0] seg_low_sum = {2'b00, seg_freq[31:0]} + {2'b00, fo_now[31:0]} +
+      {2'b00, rate_o_step_reg[31:0]};
+  wire [32:0] carrier_low_sum = {1'b0, carrier_freq[31:0]} + {1'b0, rate_step_reg[31:0]};
+
   // The rate sum is split into registered halves, with the upper half taken in
   // the multiply state that follows. Nothing reads rate_next_reg before then.
   wire [FW-1:0] rate_p_scaled = {{8{rate_p_next_reg[FW-1]}}, rate_p_next_reg[FW-1:8]};
@@ -463,12 +503,14 @@ module cpg_acqmf_nco (
           rate_p_next_reg   <= seg_first[`CPG_SEG_RATE];
           jerk_next_reg     <= seg_first[`CPG_SEG_JERK];
           code_seg_next_reg <= seg_first[`CPG_SEG_CODE];
-          freq_next_reg     <= seg_first[`CPG_SEG_FREQ] + freq_o;
+          freq_next_reg     <= {first_freq[63:32] + freq_o[63:32], first_low_sum[31:0]};
+          first_carry_reg   <= first_low_sum[32];
         end
       end
       E_INIT: begin
-        rate_next_reg[31:0] <= rate_low_sum[31:0];
-        rate_carry_reg      <= rate_low_sum[32];
+        freq_next_reg[63:32] <= freq_next_reg[63:32] + {31'd0, first_carry_reg};
+        rate_next_reg[31:0]  <= rate_low_sum[31:0];
+        rate_carry_reg       <= rate_low_sum[32];
       end
       E_INIT_MUL: begin
         rate_next_reg[FW-1:32] <= rate_high_sum;
@@ -483,9 +525,14 @@ module cpg_acqmf_nco (
         rate_step_reg <= rate_next_reg;
       end
       E_EV_CALC: begin
-        apply_reg   <= seg_due || seg_overdue;
-        late_reg    <= seg_overdue && !seg_due;
-        fo_next_reg <= fo_now + rate_o_step_reg;
+        apply_reg         <= seg_due || seg_overdue;
+        late_reg          <= seg_overdue && !seg_due;
+        seg_low_reg       <= seg_low_sum[31:0];
+        seg_carry_reg     <= seg_low_sum[33:32];
+        seg_high_reg      <= seg_freq[63:32] + fo_now[63:32] + rate_o_step_reg[63:32];
+        carrier_low_reg   <= carrier_low_sum[31:0];
+        carrier_carry_reg <= carrier_low_sum[32];
+        carrier_high_reg  <= carrier_freq[63:32] + rate_step_reg[63:32];
         if (seg_due || seg_overdue) begin
           rate_p_next_reg   <= seg_rate;
           jerk_next_reg     <= seg_data[`CPG_SEG_JERK];
@@ -497,9 +544,10 @@ module cpg_acqmf_nco (
         end
       end
       E_EV_RATE: begin
-        freq_next_reg       <= apply_reg ? seg_freq + fo_next_reg : carrier_freq + rate_step_reg;
+        freq_next_reg <= apply_reg ? {seg_high_reg + {30'd0, seg_carry_reg}, seg_low_reg} :
+            {carrier_high_reg + {31'd0, carrier_carry_reg}, carrier_low_reg};
         rate_next_reg[31:0] <= rate_low_sum[31:0];
-        rate_carry_reg      <= rate_low_sum[32];
+        rate_carry_reg <= rate_low_sum[32];
       end
       E_EV_MUL: begin
         rate_next_reg[FW-1:32] <= rate_high_sum;

@@ -90,6 +90,8 @@ module cpg_acqpost_cells (
   reg [12:0] s1_addr_reg;
   reg [15:0] s1_cos_reg;
   reg [15:0] s1_sin_reg;
+  reg [15:0] s1_cos_n_reg;
+  reg [15:0] s1_sin_n_reg;
   reg [1:0] s1_offset_reg;
   reg [6:0] s1_nc_word_reg;
 
@@ -106,6 +108,8 @@ module cpg_acqpost_cells (
     s1_addr_reg    <= issue_addr;
     s1_cos_reg     <= tw_cos;
     s1_sin_reg     <= tw_sin;
+    s1_cos_n_reg   <= ~tw_cos;
+    s1_sin_n_reg   <= ~tw_sin;
     s1_offset_reg  <= offset;
     s1_nc_word_reg <= nc_word;
   end
@@ -126,6 +130,14 @@ module cpg_acqpost_cells (
 
   integer c;
 
+  // Each twiddle is held twice, as it is and inverted, and each copy feeds the
+  // products of two of the four lanes. Synthesis merges registers that hold
+  // equal values, so the second copy is stored inverted to halve the fan-out.
+  wire [15:0] cos_copy = ~s1_cos_n_reg;
+  wire [15:0] sin_copy = ~s1_sin_n_reg;
+  wire [31:0] cos_pair = {cos_copy, s1_cos_reg};
+  wire [31:0] sin_pair = {sin_copy, s1_sin_reg};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
@@ -141,10 +153,10 @@ module cpg_acqpost_cells (
     s2_nc_word_reg <= s1_nc_word_reg;
     s2_coh_reg     <= coh_rdata;
     for (c = 0; c < 4; c = c + 1) begin
-      s2_ic_reg[c] <= $signed(ps_rdata[32*c+:16]) * $signed(s1_cos_reg);
-      s2_qs_reg[c] <= $signed(ps_rdata[32*c+16+:16]) * $signed(s1_sin_reg);
-      s2_qc_reg[c] <= $signed(ps_rdata[32*c+16+:16]) * $signed(s1_cos_reg);
-      s2_is_reg[c] <= $signed(ps_rdata[32*c+:16]) * $signed(s1_sin_reg);
+      s2_ic_reg[c] <= $signed(ps_rdata[32*c+:16]) * $signed(cos_pair[16*(c>>1)+:16]);
+      s2_qs_reg[c] <= $signed(ps_rdata[32*c+16+:16]) * $signed(sin_pair[16*(c>>1)+:16]);
+      s2_qc_reg[c] <= $signed(ps_rdata[32*c+16+:16]) * $signed(cos_pair[16*(c>>1)+:16]);
+      s2_is_reg[c] <= $signed(ps_rdata[32*c+:16]) * $signed(sin_pair[16*(c>>1)+:16]);
     end
   end
 
