@@ -261,7 +261,7 @@ Timing and buffers
 
 The front end takes the slot's band stream from the sample at ``m_S``. It
 accepts a tracking sample in any cycle. The slot's NCO runs up to 128 samples
-ahead of the stream and halts for about 45 cycles at every block start and
+ahead of the stream and halts for about 47 cycles at every block start and
 segment switch, so it keeps up with seven samples in eight cycles. That is far
 above the stream's rate in the core (one L1 sample in 17.6 cycles, one L5
 sample in 8.8 cycles). Decimated samples are kept for two milliseconds, and

@@ -59,7 +59,9 @@ Fetching
 
 A target is fetched for while ``target_enable[t]`` is high, its queue has room,
 and it is not resting. The unit picks such targets round-robin and has one
-request in flight at a time. Each request asks for as many entries as the queue
+request in flight at a time. The pick is made from the enables of the cycle
+before and is dropped when its target has been disabled since, or when
+``time_break`` is high, so a request leaves one cycle after the pick. Each request asks for as many entries as the queue
 has room for (``rd_req_count`` is 1 to 4) from ring ``t``. The entries are
 written behind the queue's entries as they arrive, and they join the queue only
 when the request's done comes without an error, one cycle after the done.
