@@ -1133,6 +1133,8 @@ module tb_top;
       "pps_steer": test_pps_steer();
       "pps_resets": test_pps_resets();
       "pps_late": test_pps_late();
+      "pps_disable": test_pps_disable();
+      "pps_enable_window": test_pps_enable_window();
       "events": test_events();
       "events_second": test_events_second();
       "stats": test_stats();

@@ -457,6 +457,170 @@ task automatic test_pps_resets;
 endtask
 
 // ---------------------------------------------------------------------
+// PPS_EN cleared and set again around the handover of a second
+// ---------------------------------------------------------------------
+localparam longint LOOKAHEAD_COUNTS = 4080;
+
+task automatic pps_enable(input bit enable);
+  u_axil.write(REG_TIME_CTRL, enable ? 32'h2 : 32'h0);
+  log_time($sformatf("pps_en %0d %0d", enable, u_l1.count));
+endtask
+
+task automatic wait_band(input longint count);
+  while (u_l1.count < count) @(posedge fe_clk);
+endtask
+
+task automatic log_pps_registers;
+  logic [31:0] second, lo, hi;
+  u_axil.read(REG_PPS_COUNT_LO, lo);
+  u_axil.read(REG_PPS_COUNT_HI, hi);
+  u_axil.read(REG_PPS_SEC, second);
+  log_time($sformatf("pps_regs %0d %0d %0d", second, {hi, lo}, u_l1.count));
+endtask
+
+// No PPS report, rise or interrupt since the counts were taken
+task automatic check_pps_quiet(input string what, input integer reports, input integer rises);
+  if (pps_reports != reports) fail($sformatf("%s: %0d PPS reports", what, pps_reports - reports));
+  if (pin_rises != rises) fail($sformatf("%s: pin rose %0d times", what, pin_rises - rises));
+  u_axil.read_check(REG_IRQ_STATUS, 32'h0, IRQ_PPS_BIT);
+endtask
+
+// From a set short_by samples below second k at n_set and the nominal rate,
+// step T to short samples below second k + 1, 4,600 counts ahead
+task automatic step_below_next(input longint n_set, input longint short_by, input longint short,
+                               output longint n_step);
+  n_step = u_l1.count + 4600;
+  time_step(n_step, NOMINAL_SAMPLES + short_by - short - (n_step - n_set), 0);
+endtask
+
+task automatic start_pps_test;
+  power_on();
+  open_time_log();
+  u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  u_axil.write(REG_IRQ_ENABLE, IRQ_PPS_BIT);
+  u_axil.write(REG_PPS_WIDTH, PPS_WIDTH_TEST);
+  log_time($sformatf("width %0d %0d", PPS_WIDTH_TEST, u_l1.count));
+  pps_enable(1'b1);
+endtask
+
+task automatic test_pps_disable;
+  longint n_set, n_pps, n_step, k;
+  integer reports, rises;
+
+  start_pps_test();
+  k = 4000;
+
+  // enabled
+  log_time("# enabled");
+  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
+  run_to(n_pps + 2500);
+  log_pps_registers();
+
+  // cleared long before the second
+  log_time("# cleared long before");
+  k++;
+  reports = pps_reports;
+  rises = pin_rises;
+  pps_enable(1'b0);
+  set_near_second(k, 9000, 32'sd30000, 32'd777, n_set, n_pps);
+  run_to(n_pps + 2500);
+  check_pps_quiet("PPS_EN clear", reports, rises);
+  log_pps_registers();
+
+  // set again after that second: a forward step over the next two fires
+  // once, for the last, with one skipped, because the cleared one was tracked
+  log_time("# step over two seconds after one passed with PPS_EN clear");
+  pps_enable(1'b1);
+  n_step = u_l1.count + 4600;
+  time_step(n_step, NOMINAL_SAMPLES * 5 / 2, 0);
+  run_to(n_step + 2500);
+  k += 2;
+
+  // set again just after a second: it stays unfired, the next one fires
+  log_time("# set again just after the second");
+  k++;
+  pps_enable(1'b0);
+  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
+  wait_change_done();
+  reports = pps_reports;
+  rises = pin_rises;
+  wait_band(n_pps + 200);
+  pps_enable(1'b1);
+  run_to(n_pps + 1000);
+  check_pps_quiet("PPS_EN set after the second", reports, rises);
+  step_below_next(n_set, 9000, 6000, n_step);
+  run_to(n_step + 6000 + 2500);
+  k++;
+
+  // cleared just before the look-ahead finds the second
+  log_time("# cleared just before the handover");
+  k++;
+  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
+  reports = pps_reports;
+  rises = pin_rises;
+  wait_band(n_pps - LOOKAHEAD_COUNTS - 24);
+  pps_enable(1'b0);
+  run_to(n_pps + 2500);
+  check_pps_quiet("PPS_EN cleared before the handover", reports, rises);
+  log_pps_registers();
+  pps_enable(1'b1);
+
+  // cleared just after the handover: the pulse still fires
+  log_time("# cleared just after the handover");
+  k++;
+  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
+  wait_band(n_pps - LOOKAHEAD_COUNTS + 100);
+  pps_enable(1'b0);
+  run_to(n_pps + 2500);
+  log_pps_registers();
+  pps_enable(1'b1);
+
+  // cleared while the fe side waits for the pulse's sample
+  log_time("# cleared just before the pulse");
+  k++;
+  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
+  wait_band(n_pps - 10);
+  pps_enable(1'b0);
+  run_to(n_pps + 2500);
+  pps_enable(1'b1);
+
+  // cleared and set again while the fe side holds the target
+  log_time("# cleared and set again after the handover");
+  k++;
+  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
+  wait_band(n_pps - 3000);
+  pps_enable(1'b0);
+  wait_band(n_pps - 1500);
+  pps_enable(1'b1);
+  run_to(n_pps + 2500);
+  log_pps_registers();
+
+  close_time_log();
+  finish();
+endtask
+
+// PPS_EN set again after the look-ahead has found the second, which is still
+// the next second that T reaches
+task automatic test_pps_enable_window;
+  longint n_set, n_pps, k;
+  longint ahead[3] = '{LOOKAHEAD_COUNTS - 100, 2000, 200};
+
+  start_pps_test();
+  k = 4100;
+  foreach (ahead[number]) begin
+    log_time($sformatf("# set again %0d counts before the second", ahead[number]));
+    pps_enable(1'b0);
+    set_near_second(k, 9000, -32'sd20000, 32'd5, n_set, n_pps);
+    wait_band(n_pps - ahead[number]);
+    pps_enable(1'b1);
+    run_to(n_pps + 2500);
+    k++;
+  end
+  close_time_log();
+  finish();
+endtask
+
+// ---------------------------------------------------------------------
 // Event tags
 // ---------------------------------------------------------------------
 integer events_expected = 0;

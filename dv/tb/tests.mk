@@ -280,6 +280,30 @@ top_pps_late_l1l5_TOP := tb_top
 top_pps_late_l1l5_ARGS := +test=pps_late +reset_sync_edges=2 +max_cycles=3000000
 top_pps_late_l1l5_SEED := 76
 
+TESTS += top_pps_disable_l1
+top_pps_disable_l1_FILES := dv/tb/files_l1.f
+top_pps_disable_l1_TOP := tb_top
+top_pps_disable_l1_ARGS := +test=pps_disable +reset_sync_edges=2 +max_cycles=4000000
+top_pps_disable_l1_SEED := 77
+
+TESTS += top_pps_disable_l1l5
+top_pps_disable_l1l5_FILES := dv/tb/files_l1l5.f
+top_pps_disable_l1l5_TOP := tb_top
+top_pps_disable_l1l5_ARGS := +test=pps_disable +reset_sync_edges=2 +max_cycles=4000000
+top_pps_disable_l1l5_SEED := 78
+
+TESTS += top_pps_enable_window_l1
+top_pps_enable_window_l1_FILES := dv/tb/files_l1.f
+top_pps_enable_window_l1_TOP := tb_top
+top_pps_enable_window_l1_ARGS := +test=pps_enable_window +reset_sync_edges=2 +max_cycles=2000000
+top_pps_enable_window_l1_SEED := 79
+
+TESTS += top_pps_enable_window_l1l5
+top_pps_enable_window_l1l5_FILES := dv/tb/files_l1l5.f
+top_pps_enable_window_l1l5_TOP := tb_top
+top_pps_enable_window_l1l5_ARGS := +test=pps_enable_window +reset_sync_edges=2 +max_cycles=2000000
+top_pps_enable_window_l1l5_SEED := 80
+
 TESTS += top_events_l1
 top_events_l1_FILES := dv/tb/files_l1.f
 top_events_l1_TOP := tb_top

@@ -5,6 +5,15 @@ ONE = 1 << 32
 SECOND = NOMINAL * ONE
 # The PPS residual may differ from the model by 2^-16 sample at most
 RESIDUAL_TOLERANCE = 1 << 16
+# The look-ahead finds a second when it is 4,080 counts ahead of the live count,
+# and hands it over then if PPS_EN is set. A PPS_EN write logged less than
+# HANDOVER_SPREAD counts after that point may fall on either side of the
+# handover, because the live count lags the band port and the write takes a
+# few cycles.
+LOOKAHEAD = 4080
+HANDOVER_SPREAD = 64
+# PPS_EN set again this close to the pulse's count may or may not bring it
+ENABLE_MARGIN = 64
 
 
 def signed32(value):
@@ -38,6 +47,7 @@ class Era:
         self.late = []
         self.pins = []
         self.reports = []
+        self.registers = []
         self.end = 0
         self.times = {}
         self.all_times = {}
@@ -49,6 +59,30 @@ class Era:
             if start <= count:
                 value = item
         return value
+
+    def handed_over(self, count):
+        """True when the pulse at count must fire and be reported, False when it must not, None when open.
+
+        The pulse is handed to the fe side when the look-ahead finds it, if
+        PPS_EN is set then. A pulse found while PPS_EN is clear is still the
+        next second that T reaches, so setting PPS_EN again before its count
+        brings it.
+        """
+        handover = count - LOOKAHEAD
+        changes = self.pps_enable[1:]
+        if any(handover <= start < handover + HANDOVER_SPREAD for start, _ in changes):
+            return None
+        if self.setting(self.pps_enable, handover - 1):
+            return True
+        for start, enabled in changes:
+            if start < handover + HANDOVER_SPREAD or not enabled:
+                continue
+            if start < count - ENABLE_MARGIN:
+                return True
+            if start <= count + ENABLE_MARGIN:
+                return None
+            break
+        return False
 
     def time_at(self, count):
         return self.all_times.get(count, 0)
@@ -105,8 +139,11 @@ def read_log(path):
             kind, values = words[0], words[1:]
             try:
                 if kind == "era":
-                    if era.changes or era.events or era.pins or era.reports or era.tags:
+                    if era.changes or era.events or era.pins or era.reports or era.tags or era.registers:
+                        # PPS_EN and PPS_WIDTH are core registers and outlive an fe reset
                         eras.append(Era(len(eras)))
+                        eras[-1].pps_enable = [(0, era.pps_enable[-1][1])]
+                        eras[-1].width = [(0, era.width[-1][1])]
                 elif kind in ("set", "steer"):
                     count, seconds, samples, frac, rate = (int(value) for value in values)
                     era.changes[count] = (kind, change_value(seconds, samples, frac), signed32(rate))
@@ -121,6 +158,8 @@ def read_log(path):
                     era.width.append((int(values[1]), int(values[0])))
                 elif kind == "pin":
                     era.pins.append((int(values[0]), int(values[1])))
+                elif kind == "pps_regs":
+                    era.registers.append(tuple(int(value) for value in values[:3]))
                 elif kind == "report":
                     era.reports.append(tuple(int(value) for value in values[:6]))
                 elif kind == "event":
@@ -146,17 +185,29 @@ def check_era(era, margin):
     seen = [count for count, _ in era.events] + [tag[0] for tag in era.tags] + [pin[0] for pin in era.pins]
     seen += [report[1] for report in era.reports] + list(era.changes) + era.core_resets
     seen += [snapshot[0] for snapshot in era.snapshots]
+    seen += [at for _, _, at in era.registers]
     era.end = max([era.end] + seen)
     wanted = {count for count, mode in era.events if mode == "expect"}
     era.run(wanted | {snapshot[0] for snapshot in era.snapshots})
     prefix = f"era {era.number}"
 
-    # PPS pin: one rise per enabled pulse, at its count, for the programmed width
+    # Which pulses fire: where PPS_EN changed near a handover, what the run shows decides
     due = [pulse for pulse in era.pulses if pulse[0] + margin <= era.end]
+    pin_counts = {pin[0] for pin in era.pins}
+    report_counts = {report[1] for report in era.reports}
+    fired = {}
+    for count, second, residual, skipped in due:
+        fired[count] = era.handed_over(count)
+        if fired[count] is None:
+            fired[count] = count in pin_counts or count in report_counts
+            print(f"time-check: {prefix} second {second}: PPS_EN changed near its handover, "
+                  f"{'fired' if fired[count] else 'not fired'}")
+
+    # PPS pin: one rise per pulse handed over, at its count, for the programmed width
     pins = list(era.pins)
     previous_end = -1
     for count, second, residual, skipped in due:
-        enabled = era.setting(era.pps_enable, count)
+        enabled = fired[count]
         width = era.setting(era.width, count)
         if not enabled or width == 0 or count < previous_end:
             if pins and pins[0][0] == count:
@@ -182,8 +233,10 @@ def check_era(era, margin):
     # PPS registers: one report per pulse, in order
     reports = list(era.reports)
     for count, second, residual, skipped in due:
-        if not era.setting(era.pps_enable, count):
+        if not fired[count]:
             if reports and reports[0][1] == count:
+                cases.append(f"{prefix} second {second}: reported at count {count}, "
+                             f"although PPS_EN was clear at its handover")
                 reports.pop(0)
             continue
         if not reports:
@@ -205,6 +258,13 @@ def check_era(era, margin):
                             if offset is not None else ""))
     for seen in reports:
         cases.append(f"{prefix}: report of second {seen[0]} at count {seen[1]} with no pulse due")
+
+    # PPS_SEC and PPS_COUNT read at a count: the last pulse fired well before it
+    for second, count, at in era.registers:
+        last = [pulse for pulse in due if fired[pulse[0]] and pulse[0] + 300 <= at]
+        if last and (second, count) != (last[-1][1], last[-1][0]):
+            cases.append(f"{prefix}: PPS_SEC {second} PPS_COUNT {count} read at count {at}, "
+                         f"expected second {last[-1][1]} at count {last[-1][0]}")
 
     # Live time read from TIME_* at the snapshot count
     for count, seconds, samples, frac in era.snapshots:
