@@ -27,6 +27,8 @@ module cpg_tb_band (
   // Drive valid low before capture and for count 0 only, so the front end's
   // missing-sample counter tells on which edge capture started
   bit     capture_check = 1'b0;
+  // Every sample driven while set goes out with valid low
+  bit     force_missing = 1'b0;
 
   initial begin
     valid    = 1'b0;
@@ -77,6 +79,7 @@ module cpg_tb_band (
         word = next_word();
         if (count >= drop_first && count <= drop_last) word[8] = 1'b0;
         if (capture_check && count == 0) word[8] = 1'b0;
+        if (force_missing) word[8] = 1'b0;
         if (!word[8]) missing++;
         driven++;
         valid    <= word[8];

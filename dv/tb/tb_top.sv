@@ -120,11 +120,13 @@ module tb_top;
   wire [3:0] l5_i;
   wire [3:0] l5_q;
 
-  // clk_hold stops the core clock low, so the sample FIFO overflows
+  // clk_hold stops the core clock low, so the sample FIFO overflows.
+  // clk_half_ns can slow the core clock below fe_clk for a while.
   bit clk_hold = 1'b0;
+  real clk_half_ns = CLK_HALF_NS;
   initial begin
     #(CLK_HALF_NS * $urandom_range(0, 100) / 100.0);
-    forever #(CLK_HALF_NS) clk = clk_hold ? 1'b0 : ~clk;
+    forever #(clk_half_ns) clk = clk_hold ? 1'b0 : ~clk;
   end
 
   initial begin
@@ -1107,6 +1109,7 @@ module tb_top;
 
   `include "tb_top_bias_tests.svh"
   `include "tb_top_time_tests.svh"
+  `include "tb_top_reset_tests.svh"
 
   // ---------------------------------------------------------------------
   // Dispatch
@@ -1139,6 +1142,7 @@ module tb_top;
       "events_second": test_events_second();
       "stats": test_stats();
       "stats_track": test_stats_track();
+      "fe_reset_burst": test_fe_reset_burst();
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);

@@ -352,6 +352,18 @@ top_stats_track_l1l5_TOP := tb_top
 top_stats_track_l1l5_ARGS := +test=stats_track +reset_sync_edges=2 +end_count=190000 +max_cycles=5000000
 top_stats_track_l1l5_SEED := 70
 
+TESTS += top_fe_reset_burst_l1
+top_fe_reset_burst_l1_FILES := dv/tb/files_l1.f
+top_fe_reset_burst_l1_TOP := tb_top
+top_fe_reset_burst_l1_ARGS := +test=fe_reset_burst +reset_sync_edges=2 +rounds=24 +max_cycles=8000000
+top_fe_reset_burst_l1_SEED := 83
+
+TESTS += top_fe_reset_burst_l1l5
+top_fe_reset_burst_l1l5_FILES := dv/tb/files_l1l5.f
+top_fe_reset_burst_l1l5_TOP := tb_top
+top_fe_reset_burst_l1l5_ARGS := +test=fe_reset_burst +reset_sync_edges=2 +rounds=24 +max_cycles=8000000
+top_fe_reset_burst_l1l5_SEED := 84
+
 # RAM macro path: the wrappers tiled from the platform's macro models
 
 TESTS += top_smoke_macros_l1

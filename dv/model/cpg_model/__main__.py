@@ -70,6 +70,7 @@ def main(argv=None):
     stats_band.add_argument("--out", required=True)
     stats_band.add_argument("--counts", type=int, required=True)
     stats_band.add_argument("--seed", type=int, default=1)
+    stats_band.add_argument("--no-gaps", action="store_true", help="every sample present")
 
     stats_check = commands.add_parser("stats-check", help="compare statistics banks with the model")
     stats_check.add_argument("--dir", required=True, help="folder holding the band files")
@@ -112,7 +113,8 @@ def main(argv=None):
         return check_log(arguments.log)
     if arguments.command == "stats-band":
         from .stats import write_band_files
-        return write_band_files(arguments.build, arguments.out, arguments.counts, arguments.seed)
+        return write_band_files(arguments.build, arguments.out, arguments.counts, arguments.seed,
+                                not arguments.no_gaps)
     if arguments.command == "stats-check":
         from .stats import check_banks
         return check_banks(arguments.dir, arguments.banks)

@@ -33,14 +33,14 @@ def band_words(rng, counts, shape, gaps):
     return (valid << 8) | (codes_i << 4) | codes_q
 
 
-def write_band_files(build, folder, counts, seed):
+def write_band_files(build, folder, counts, seed, with_gaps=True):
     """Band files with offsets, imbalance and runs of missing samples on every band of the build."""
     os.makedirs(folder, exist_ok=True)
     rng = np.random.default_rng(seed)
     description = dict(build=build, seed=seed, counts=counts, bands={})
     for band in BANDS[:2 if build == "l1l5" else 1]:
         gaps = []
-        for _ in range(counts // 4000):
+        for _ in range(counts // 4000 if with_gaps else 0):
             first = int(rng.integers(0, counts))
             gaps.append((first, int(rng.choice([1, 2, 3, 17, 64, 300]))))
         words = band_words(rng, counts, SHAPE[band], gaps)
@@ -116,6 +116,8 @@ def check_banks(folder, banks_path):
             bands[band] = read_band(path)
     state = {band: BandState() for band in BANDS}
     log2 = LOG2_MIN
+    # band file entry of count 0 in the current count timeline
+    offset = 0
     gaps = []
     overflows = []
     cases = []
@@ -135,6 +137,7 @@ def check_banks(folder, banks_path):
         elif kind == "fereset":
             # fereset COUNT_AT_RESET DROPPED: the window in progress is dropped without a number
             at, dropped = int(words[1]), int(words[2])
+            offset = 0
             gaps = []
             overflows = []
             for band in BANDS:
@@ -151,6 +154,9 @@ def check_banks(folder, banks_path):
                 state[band].reset()
             gaps = []
             overflows = []
+        elif kind == "shift":
+            # shift D: capture started D edges after the band driver's count 0, so count N holds entry N + D
+            offset = int(words[1])
         elif kind == "overflow":
             # overflow FIRST LAST FILLED MODE: FILLED counts between FIRST and LAST were filled, in one
             # run (MODE exact), or in runs the testbench can't place (MODE bounds)
@@ -192,19 +198,20 @@ def check_banks(folder, banks_path):
             item.last_seq = seen[0]
             end = start + (1 << log2) - 1
             touching = [gap for gap in overflows if gap[0] <= end and gap[1] >= start]
+            samples = bands[band][offset:]
             if not touching:
-                expected = window(bands[band], start, log2, gaps)
+                expected = window(samples, start, log2, gaps)
                 report(cases, band, start, expected, seen)
             elif touching[0][4] == "bounds":
-                bounded(cases, band, start, bands[band], log2, gaps, touching[0], seen)
+                bounded(cases, band, start, samples, log2, gaps, touching[0], seen)
             else:
                 # the filled counts lie somewhere in the range; the offsets that agree are kept
                 gap = touching[0]
                 offsets = gap[3] if gap[3] is not None else range(gap[0], gap[1] - gap[2] + 2)
-                agree = [offset for offset in offsets
-                         if window(bands[band], start, log2, gaps + [(offset, offset + gap[2] - 1)]) == seen[1:]]
+                agree = [first for first in offsets
+                         if window(samples, start, log2, gaps + [(first, first + gap[2] - 1)]) == seen[1:]]
                 if not agree:
-                    report(cases, band, start, window(bands[band], start, log2, gaps + [(gap[0], gap[0] + gap[2] - 1)]),
+                    report(cases, band, start, window(samples, start, log2, gaps + [(gap[0], gap[0] + gap[2] - 1)]),
                            seen, f" ({gap[2]} counts filled somewhere in {gap[0]}..{gap[1]})")
                 else:
                     gap[3] = agree
