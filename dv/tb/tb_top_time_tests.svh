@@ -1091,8 +1091,8 @@ endtask
 
 // Hold the core clock in the middle of a statistics window, so that the
 // sample FIFO overflows there. Past about 120 fe_clk cycles the gap fill
-// itself overflows the FIFO again, so the filled counts form more than one
-// run and the model can only bound the window.
+// itself overflows the FIFO again, so the filled counts form two runs, which
+// the model places from the window.
 task automatic stats_overflow(input integer hold);
   longint        first;
   logic   [31:0] gap_before;
@@ -1120,7 +1120,7 @@ task automatic stats_overflow(input integer hold);
             first,
             u_l1.count,
             gap_after - gap_before,
-            hold <= 120 ? "exact" : "bounds"
+            hold <= 120 ? "exact" : "cascade"
             ));
   check_options = {check_options, $sformatf(" --lost %0d %0d", first - 64, u_l1.count + 64)};
   windows(1);

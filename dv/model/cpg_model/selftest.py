@@ -192,6 +192,10 @@ def main():
     if errors:
         failures += 1
         print("statistics windows: " + "; ".join(errors))
+    errors = check_cascade_fits()
+    if errors:
+        failures += 1
+        print("cascaded overflows: " + "; ".join(errors))
     worst = max(check_closed_form(seed) for seed in range(8))
     print(f"prediction integration over 1 s: worst error {worst:.2e} cycle")
     if worst > 0.01:
@@ -259,4 +263,24 @@ def check_stats_windows():
                    sum_iq & mask, (sum_iq >> 32) & mask] + hist_i + hist_q
         if window(words, start, log2, gaps) != literal:
             errors.append(f"window at {start} differs from the literal sums")
+    return errors
+
+
+def check_cascade_fits():
+    """Filled runs planted in a window are placed again from its bank words, and a changed word fits none."""
+    from .stats import cascade_fits, window
+
+    rng = np.random.default_rng(7)
+    words = (1 << 8) | rng.integers(0, 256, 20000).astype(np.int64)
+    errors = []
+    for runs in ([(5000, 5286), (5303, 5320)], [(6100, 6404)]):
+        filled = sum(last - first + 1 for first, last in runs)
+        overflow = (runs[0][0] - 16, runs[0][0] + 300, filled)
+        seen = window(words, 4096, 12, runs)
+        if runs not in cascade_fits(words, 4096, 12, [], overflow, seen):
+            errors.append(f"runs {runs} not placed again")
+        seen[10] += 1
+        seen[11] -= 1
+        if cascade_fits(words, 4096, 12, [], overflow, seen):
+            errors.append(f"runs {runs} placed in a changed window")
     return errors

@@ -89,6 +89,91 @@ def window(words, start, log2, gaps=()):
     return result
 
 
+def columns(words, counts, gaps=()):
+    """What each count adds to a window when present: presence, I, Q, I^2, Q^2, I*Q and both histograms."""
+    word = np.zeros(len(counts), dtype=np.int64)
+    inside = (counts >= 0) & (counts < len(words))
+    word[inside] = words[counts[inside]]
+    present = (((word >> 8) & 1) == 1)
+    for first, last in gaps:
+        present &= ~((counts >= first) & (counts <= last))
+    code_i = (word >> 4) & 15
+    code_q = word & 15
+    code_i = np.where(code_i >= 8, code_i - 16, code_i)
+    code_q = np.where(code_q >= 8, code_q - 16, code_q)
+    level_i = 2 * code_i + 1
+    level_q = 2 * code_q + 1
+    result = np.zeros((len(counts), 38), dtype=np.int64)
+    result[:, 0] = 1
+    result[:, 1] = level_i
+    result[:, 2] = level_q
+    result[:, 3] = level_i * level_i
+    result[:, 4] = level_q * level_q
+    result[:, 5] = level_i * level_q
+    rows = np.arange(len(counts))
+    result[rows, 6 + code_i + 8] = 1
+    result[rows, 22 + code_q + 8] = 1
+    result[~present] = 0
+    return result
+
+
+def totals(bank):
+    """The bank words (without STATS_SEQ) in the order of columns()."""
+    def signed(value, bits):
+        return value - (1 << bits) if value >> (bits - 1) else value
+    head = [bank[2], signed(bank[4], 32), signed(bank[5], 32), bank[6], bank[7],
+            signed(bank[8] | (bank[9] << 32), 64)]
+    return np.array(head + list(bank[10:42]), dtype=np.int64)
+
+
+def cascade_fits(words, start, log2, gaps, overflow, seen, spacing=(12, 20), margin=64):
+    """Placements of the counts filled for a cascaded overflow that give the window seen exactly.
+
+    The hold fills the FIFO and drops counts, and the core fills that gap one
+    count per clk cycle when it meets the first entry written after the hold.
+    It reads nothing while it fills, so once the fill outlasts about 16
+    fe_clk cycles the FIFO takes its 16 entries and overflows again, and that
+    second gap is filled in turn. Holds of up to about 1,400 fe_clk cycles
+    therefore fill one run, or two runs with about 16 present counts between
+    them (spacing), together as long as FE_GAP moved. The timing of the FIFO's
+    pointer synchronizers is not specified, so the runs are found rather than
+    computed. Each placement is a list of (first, last) runs.
+    """
+    first, last, filled = overflow[:3]
+    size = 1 << log2
+    counts = np.arange(first - margin, last + margin + filled, dtype=np.int64)
+    values = columns(words, counts, gaps)
+    values[(counts < start) | (counts >= start + size)] = 0
+    wanted = totals(window(words, start, log2, gaps)) - totals(seen)
+    prefix = np.vstack([np.zeros((1, 38), dtype=np.int64), np.cumsum(values, axis=0)])
+    weights = np.random.default_rng(12).integers(-1000, 1000, 38)
+    projected = prefix @ weights
+    target = int(wanted @ weights)
+    length = len(counts)
+    fits = []
+
+    def check(runs):
+        sums = sum(prefix[begin + run] - prefix[begin] for begin, run in runs)
+        if np.array_equal(sums, wanted):
+            fits.append([(int(counts[begin]), int(counts[begin]) + run - 1) for begin, run in runs])
+
+    run_one = projected[filled:] - projected[:length + 1 - filled]
+    for begin in np.nonzero(run_one == target)[0]:
+        check([(begin, filled)])
+    for first_run in range(1, filled):
+        second_run = filled - first_run
+        sums_one = projected[first_run:] - projected[:length + 1 - first_run]
+        sums_two = projected[second_run:] - projected[:length + 1 - second_run]
+        for distance in range(spacing[0], spacing[1] + 1):
+            starts = length - first_run - distance - second_run + 1
+            if starts <= 0:
+                break
+            match = sums_one[:starts] + sums_two[first_run + distance:first_run + distance + starts] == target
+            for begin in np.nonzero(match)[0]:
+                check([(begin, first_run), (begin + first_run + distance, second_run)])
+    return fits
+
+
 def ceil_to(count, log2):
     size = 1 << log2
     return -(-count // size) * size
@@ -158,8 +243,8 @@ def check_banks(folder, banks_path):
             # shift D: capture started D edges after the band driver's count 0, so count N holds entry N + D
             offset = int(words[1])
         elif kind == "overflow":
-            # overflow FIRST LAST FILLED MODE: FILLED counts between FIRST and LAST were filled, in one
-            # run (MODE exact), or in runs the testbench can't place (MODE bounds)
+            # overflow FIRST LAST FILLED MODE: FILLED counts from about FIRST to LAST were filled, in one
+            # run (MODE exact), or in one or two runs after a hold long enough to cascade (MODE cascade)
             first, last, filled = (int(value) for value in words[1:4])
             overflows.append([first, last, filled, None, words[4] if len(words) > 4 else "exact"])
         elif kind == "lost":
@@ -202,8 +287,20 @@ def check_banks(folder, banks_path):
             if not touching:
                 expected = window(samples, start, log2, gaps)
                 report(cases, band, start, expected, seen)
-            elif touching[0][4] == "bounds":
-                bounded(cases, band, start, samples, log2, gaps, touching[0], seen)
+            elif touching[0][4] == "cascade":
+                gap = touching[0]
+                if gap[3] is None:
+                    agree = cascade_fits(samples, start, log2, gaps, gap, seen[1:])
+                else:
+                    agree = [runs for runs in gap[3] if window(samples, start, log2, gaps + runs) == seen[1:]]
+                if not agree:
+                    report(cases, band, start, window(samples, start, log2, gaps), seen,
+                           f" (no placement of {gap[2]} filled counts in one run or two, {gap[0]}..{gap[1]})")
+                else:
+                    gap[3] = agree
+                    runs = ", ".join(f"{first}..{last}" for first, last in agree[0])
+                    print(f"stats-check: {band} window at {start} spans a cascaded overflow, filled counts {runs}"
+                          + (f" or {len(agree) - 1} other placements" if len(agree) > 1 else ""))
             else:
                 # the filled counts lie somewhere in the range; the offsets that agree are kept
                 gap = touching[0]
@@ -230,20 +327,3 @@ def report(cases, band, start, expected, seen, note=""):
     for name, mine, theirs in zip(FIELDS[1:], expected, seen[1:]):
         if mine != theirs:
             cases.append(f"{band} window at {start}: {name} {theirs:#x}, expected {mine:#x}{note}")
-
-
-def bounded(cases, band, start, words, log2, gaps, gap, seen):
-    """A window whose filled counts are somewhere in a range: counts and histograms between the two extremes."""
-    first, last, filled = gap[:3]
-    none = window(words, start, log2, gaps)
-    every = window(words, start, log2, gaps + [(first, last)])
-    note = f" ({filled} counts filled somewhere in {first}..{last})"
-    if seen[3] != none[2] - filled or seen[4] != none[3] + filled:
-        cases.append(f"{band} window at {start}: present {seen[3]} missing {seen[4]}, expected "
-                     f"{none[2] - filled} and {none[3] + filled}{note}")
-    for index in [6, 7] + list(range(10, 42)):
-        low, high = every[index], none[index]
-        if not low <= seen[index + 1] <= high:
-            cases.append(f"{band} window at {start}: {FIELDS[index + 1]} {seen[index + 1]:#x}, expected "
-                         f"{low:#x} to {high:#x}{note}")
-    print(f"stats-check: {band} window at {start} spans a cascaded overflow, checked against bounds")
