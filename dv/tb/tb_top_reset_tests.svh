@@ -131,15 +131,15 @@ task automatic choose_burst(input integer number);
       pulses = $urandom_range(2, 6);
       // odd rounds reset the fe side only
       repeat (pulses) begin
-        core = number % 2 ? 1'b0 : 1'($urandom_range(0, 1));
+        core = number % 2 != 0 ? 1'b0 : 1'($urandom_range(0, 1));
         if (core)
           burst.push_back(
               reset_pulse(
-              1'b1, $urandom_range(0, 60), $urandom_range(0, 1) ? 1 : $urandom_range(1, 100)));
+              1'b1, $urandom_range(0, 60), $urandom_range(0, 1) != 0 ? 1 : $urandom_range(1, 100)));
         else
           burst.push_back(
               reset_pulse(
-              1'b0, $urandom_range(0, 8), $urandom_range(0, 1) ? 1 : $urandom_range(1, 12)));
+              1'b0, $urandom_range(0, 8), $urandom_range(0, 1) != 0 ? 1 : $urandom_range(1, 12)));
       end
     end
   endcase
@@ -186,7 +186,7 @@ task automatic burst_round(input integer number);
   string         pattern;
 
   // time valid, and a step left pending
-  time_change(1, u_l1.count + 4600, 100 + number, 0, 32'h0, 0);
+  time_change(1, u_l1.count + 4600, longint'(number) + 100, 0, 32'h0, 0);
   run_to(u_l1.count + 4700);
   wait_change_done();
   time_change(2, u_l1.count + 40000, 0, 1000, 32'h0, 0);
@@ -206,7 +206,7 @@ task automatic burst_round(input integer number);
   end
   if (number > 13 && !has_core) begin
     slow = 1'($urandom_range(0, 1));
-    slow_factor = $urandom_range(0, 1) ? 1.24 : 1.0 + $urandom_range(1, 40) / 10.0;
+    slow_factor = $urandom_range(0, 1) != 0 ? 1.24 : 1.0 + $urandom_range(1, 40) / 10.0;
   end
   foreach (burst[index]) begin
     pattern = {
@@ -282,7 +282,7 @@ task automatic burst_round(input integer number);
   u_axil.read_check(REG_FE_MISSING_L1, has_core ? 32'h0 : missing_before[0]);
   u_axil.read_check(REG_FE_MISSING_L5, has_core ? 32'h0 : missing_before[1]);
   u_axil.read(REG_IRQ_STATUS, irq_status);
-  if (irq_status & IRQ_LOSS_BIT)
+  if ((irq_status & IRQ_LOSS_BIT) != 0)
     fail($sformatf("burst %0d: FE_LOSS raised, IRQ_STATUS %h", number, irq_status));
 
   // Entries dropped: after an fe reset only those of the crossing's hold,
