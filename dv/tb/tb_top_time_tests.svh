@@ -460,6 +460,9 @@ endtask
 // PPS_EN cleared and set again around the handover of a second
 // ---------------------------------------------------------------------
 localparam longint LOOKAHEAD_COUNTS = 4080;
+localparam integer CHANGE_SET = 0;
+localparam integer CHANGE_STEP = 1;
+localparam integer CHANGE_STEP_BELOW = 2;
 
 task automatic pps_enable(input bit enable);
   u_axil.write(REG_TIME_CTRL, enable ? 32'h2 : 32'h0);
@@ -470,152 +473,175 @@ task automatic wait_band(input longint count);
   while (u_l1.count < count) @(posedge fe_clk);
 endtask
 
-task automatic log_pps_registers;
+// The cases run one after another, and each task is called from one place,
+// because Verilator copies a task's body into every call.
+task automatic test_pps_disable(input bit window);
+  string label;
+  bit enable;
+  bit enabled;
+  integer change;
+  longint amount;
+  integer rate;
+  logic [31:0] frac;
+  longint toggle_at[2];
+  integer toggle_to[2];
+  longint run_past;
+  bit quiet;
+  bit registers;
+  longint k;
+  longint n_set;
+  longint short_by;
+  longint n_change;
+  longint target;
+  longint seconds;
+  longint samples;
+  integer reports;
+  integer rises;
   logic [31:0] second, lo, hi;
-  u_axil.read(REG_PPS_COUNT_LO, lo);
-  u_axil.read(REG_PPS_COUNT_HI, hi);
-  u_axil.read(REG_PPS_SEC, second);
-  log_time($sformatf("pps_regs %0d %0d %0d", second, {hi, lo}, u_l1.count));
-endtask
 
-// No PPS report, rise or interrupt since the counts were taken
-task automatic check_pps_quiet(input string what, input integer reports, input integer rises);
-  if (pps_reports != reports) fail($sformatf("%s: %0d PPS reports", what, pps_reports - reports));
-  if (pin_rises != rises) fail($sformatf("%s: pin rose %0d times", what, pin_rises - rises));
-  u_axil.read_check(REG_IRQ_STATUS, 32'h0, IRQ_PPS_BIT);
-endtask
-
-// From a set short_by samples below second k at n_set and the nominal rate,
-// step T to short samples below second k + 1, 4,600 counts ahead
-task automatic step_below_next(input longint n_set, input longint short_by, input longint short,
-                               output longint n_step);
-  n_step = u_l1.count + 4600;
-  time_step(n_step, NOMINAL_SAMPLES + short_by - short - (n_step - n_set), 0);
-endtask
-
-task automatic start_pps_test;
   power_on();
   open_time_log();
   u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   u_axil.write(REG_IRQ_ENABLE, IRQ_PPS_BIT);
   u_axil.write(REG_PPS_WIDTH, PPS_WIDTH_TEST);
   log_time($sformatf("width %0d %0d", PPS_WIDTH_TEST, u_l1.count));
-  pps_enable(1'b1);
-endtask
+  enabled = 1'b0;
+  k = window ? 4100 : 4000;
+  n_set = 0;
+  short_by = 0;
 
-task automatic test_pps_disable;
-  longint n_set, n_pps, n_step, k;
-  integer reports, rises;
+  for (integer number = window ? 9 : 0; number < (window ? 12 : 9); number++) begin
+    enable = 1'b1;
+    change = CHANGE_SET;
+    amount = 9000;
+    rate = 0;
+    frac = 32'h0;
+    toggle_to = '{-1, -1};
+    toggle_at = '{0, 0};
+    run_past = 2500;
+    quiet = 1'b0;
+    registers = 1'b0;
+    case (number)
+      0: begin
+        label = "enabled";
+        registers = 1'b1;
+      end
+      1: begin
+        label = "cleared long before the second";
+        enable = 1'b0;
+        rate = 30000;
+        frac = 32'd777;
+        quiet = 1'b1;
+        registers = 1'b1;
+      end
+      2: begin
+        // one skipped, because the second passed with PPS_EN clear was tracked
+        label  = "set again, then a step over two seconds";
+        change = CHANGE_STEP;
+        amount = NOMINAL_SAMPLES * 5 / 2;
+        k += 2;
+      end
+      3: begin
+        label = "set again just after the second";
+        enable = 1'b0;
+        toggle_at[0] = 200;
+        toggle_to[0] = 1;
+        run_past = 1000;
+        quiet = 1'b1;
+      end
+      4: begin
+        label  = "a step to 6,000 samples below the next second";
+        change = CHANGE_STEP_BELOW;
+        amount = 6000;
+      end
+      5: begin
+        label = "cleared just before the handover";
+        toggle_at[0] = -LOOKAHEAD_COUNTS - 24;
+        toggle_to[0] = 0;
+        quiet = 1'b1;
+        registers = 1'b1;
+      end
+      6: begin
+        label = "cleared just after the handover";
+        toggle_at[0] = -LOOKAHEAD_COUNTS + 100;
+        toggle_to[0] = 0;
+        registers = 1'b1;
+      end
+      7: begin
+        label = "cleared just before the pulse";
+        toggle_at[0] = -10;
+        toggle_to[0] = 0;
+      end
+      8: begin
+        label = "cleared and set again after the handover";
+        toggle_at = '{-3000, -1500};
+        toggle_to = '{0, 1};
+        registers = 1'b1;
+      end
+      default: begin
+        // PPS_EN set again after the look-ahead found the second, which is
+        // still the next second that T reaches
+        toggle_at[0] = number == 9 ? -LOOKAHEAD_COUNTS + 100 : number == 10 ? -2000 : -200;
+        label = $sformatf("set again %0d counts before the second", -toggle_at[0]);
+        enable = 1'b0;
+        rate = -20000;
+        frac = 32'd5;
+        toggle_to[0] = 1;
+      end
+    endcase
+    log_time({"# ", label});
+    if (enable != enabled) pps_enable(enable);
+    enabled  = enable;
 
-  start_pps_test();
-  k = 4000;
+    // a set short of second k, or a step from the last set
+    n_change = u_l1.count + 4600;
+    if (change == CHANGE_SET) begin
+      k++;
+      n_set = n_change;
+      short_by = amount;
+      seconds = k - 1;
+      samples = NOMINAL_SAMPLES - amount;
+      target =
+          crossing(n_set, 128'(k) * SECOND_T - 128'(amount) * SAMPLE_ONE + 128'(frac), rate, k);
+    end else begin
+      if (change == CHANGE_STEP) begin
+        target = n_change;
+      end else begin
+        target = n_change + amount;
+        amount = NOMINAL_SAMPLES + short_by - amount - (n_change - n_set);
+        k++;
+      end
+      seconds = amount / NOMINAL_SAMPLES;
+      samples = amount - seconds * NOMINAL_SAMPLES;
+      rate = 0;
+      frac = 32'h0;
+    end
+    time_change(change == CHANGE_SET ? 1 : 2, n_change, seconds, samples, frac, rate);
 
-  // enabled
-  log_time("# enabled");
-  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
-  run_to(n_pps + 2500);
-  log_pps_registers();
+    reports = pps_reports;
+    rises   = pin_rises;
+    for (integer toggle = 0; toggle < 2; toggle++) begin
+      if (toggle_to[toggle] < 0) continue;
+      wait_band(target + toggle_at[toggle]);
+      pps_enable(toggle_to[toggle][0]);
+      enabled = toggle_to[toggle][0];
+    end
+    run_to(target + run_past);
 
-  // cleared long before the second
-  log_time("# cleared long before");
-  k++;
-  reports = pps_reports;
-  rises   = pin_rises;
-  pps_enable(1'b0);
-  set_near_second(k, 9000, 32'sd30000, 32'd777, n_set, n_pps);
-  run_to(n_pps + 2500);
-  check_pps_quiet("PPS_EN clear", reports, rises);
-  log_pps_registers();
-
-  // set again after that second: a forward step over the next two fires
-  // once, for the last, with one skipped, because the cleared one was tracked
-  log_time("# step over two seconds after one passed with PPS_EN clear");
-  pps_enable(1'b1);
-  n_step = u_l1.count + 4600;
-  time_step(n_step, NOMINAL_SAMPLES * 5 / 2, 0);
-  run_to(n_step + 2500);
-  k += 2;
-
-  // set again just after a second: it stays unfired, the next one fires
-  log_time("# set again just after the second");
-  k++;
-  pps_enable(1'b0);
-  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
-  wait_change_done();
-  reports = pps_reports;
-  rises   = pin_rises;
-  wait_band(n_pps + 200);
-  pps_enable(1'b1);
-  run_to(n_pps + 1000);
-  check_pps_quiet("PPS_EN set after the second", reports, rises);
-  step_below_next(n_set, 9000, 6000, n_step);
-  run_to(n_step + 6000 + 2500);
-  k++;
-
-  // cleared just before the look-ahead finds the second
-  log_time("# cleared just before the handover");
-  k++;
-  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
-  reports = pps_reports;
-  rises   = pin_rises;
-  wait_band(n_pps - LOOKAHEAD_COUNTS - 24);
-  pps_enable(1'b0);
-  run_to(n_pps + 2500);
-  check_pps_quiet("PPS_EN cleared before the handover", reports, rises);
-  log_pps_registers();
-  pps_enable(1'b1);
-
-  // cleared just after the handover: the pulse still fires
-  log_time("# cleared just after the handover");
-  k++;
-  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
-  wait_band(n_pps - LOOKAHEAD_COUNTS + 100);
-  pps_enable(1'b0);
-  run_to(n_pps + 2500);
-  log_pps_registers();
-  pps_enable(1'b1);
-
-  // cleared while the fe side waits for the pulse's sample
-  log_time("# cleared just before the pulse");
-  k++;
-  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
-  wait_band(n_pps - 10);
-  pps_enable(1'b0);
-  run_to(n_pps + 2500);
-  pps_enable(1'b1);
-
-  // cleared and set again while the fe side holds the target
-  log_time("# cleared and set again after the handover");
-  k++;
-  set_near_second(k, 9000, 32'sd0, 32'd0, n_set, n_pps);
-  wait_band(n_pps - 3000);
-  pps_enable(1'b0);
-  wait_band(n_pps - 1500);
-  pps_enable(1'b1);
-  run_to(n_pps + 2500);
-  log_pps_registers();
-
-  close_time_log();
-  finish();
-endtask
-
-// PPS_EN set again after the look-ahead has found the second, which is still
-// the next second that T reaches
-task automatic test_pps_enable_window;
-  longint n_set, n_pps, k;
-  longint ahead[3] = '{LOOKAHEAD_COUNTS - 100, 2000, 200};
-
-  start_pps_test();
-  k = 4100;
-  foreach (ahead[number]) begin
-    log_time($sformatf("# set again %0d counts before the second", ahead[number]));
-    pps_enable(1'b0);
-    set_near_second(k, 9000, -32'sd20000, 32'd5, n_set, n_pps);
-    wait_band(n_pps - ahead[number]);
-    pps_enable(1'b1);
-    run_to(n_pps + 2500);
-    k++;
+    if (quiet) begin
+      if (pps_reports != reports)
+        fail($sformatf("%s: %0d PPS reports", label, pps_reports - reports));
+      if (pin_rises != rises) fail($sformatf("%s: pin rose %0d times", label, pin_rises - rises));
+      u_axil.read_check(REG_IRQ_STATUS, 32'h0, IRQ_PPS_BIT);
+    end
+    if (registers) begin
+      u_axil.read(REG_PPS_COUNT_LO, lo);
+      u_axil.read(REG_PPS_COUNT_HI, hi);
+      u_axil.read(REG_PPS_SEC, second);
+      log_time($sformatf("pps_regs %0d %0d %0d", second, {hi, lo}, u_l1.count));
+    end
   end
+
   close_time_log();
   finish();
 endtask
