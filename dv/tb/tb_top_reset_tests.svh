@@ -164,6 +164,46 @@ task automatic tagged_count(output longint truth, output longint tag);
   tag = {hi, lo};
 endtask
 
+// Register accesses queued and then made from one place, because Verilator
+// copies a task's body into every call
+typedef struct packed {
+  logic [7:0]  kind;
+  logic [15:0] addr;
+  logic [31:0] data;
+  logic [31:0] mask;
+} access_t;
+
+access_t accesses[$];
+logic [31:0] access_data[$];
+
+function automatic void queue_access(input logic [7:0] kind, input logic [15:0] addr,
+                                     input logic [31:0] data = 32'h0,
+                                     input logic [31:0] mask = 32'hFFFF_FFFF);
+  access_t item;
+  item.kind = kind;
+  item.addr = addr;
+  item.data = data;
+  item.mask = mask;
+  accesses.push_back(item);
+endfunction
+
+// W writes, R reads into access_data, C reads and compares
+task automatic run_accesses;
+  logic [31:0] value;
+  access_data.delete();
+  foreach (accesses[index]) begin
+    case (accesses[index].kind)
+      "W": u_axil.write(accesses[index].addr, accesses[index].data);
+      "R": begin
+        u_axil.read(accesses[index].addr, value);
+        access_data.push_back(value);
+      end
+      default: u_axil.read_check(accesses[index].addr, accesses[index].data, accesses[index].mask);
+    endcase
+  end
+  accesses.delete();
+endtask
+
 task automatic burst_round(input integer number);
   logic   [31:0] scratch;
   logic   [31:0] gap_before;
@@ -186,10 +226,14 @@ task automatic burst_round(input integer number);
   string         pattern;
 
   // time valid, and a step left pending
-  time_change(1, u_l1.count + 4600, longint'(number) + 100, 0, 32'h0, 0);
-  run_to(u_l1.count + 4700);
-  wait_change_done();
-  time_change(2, u_l1.count + 40000, 0, 1000, 32'h0, 0);
+  for (integer command = 1; command <= 2; command++) begin
+    time_change(command, u_l1.count + (command == 1 ? 4600 : 40000),
+                command == 1 ? longint'(number) + 100 : 0, command == 1 ? 0 : 1000, 32'h0, 0);
+    if (command == 1) begin
+      run_to(u_l1.count + 4700);
+      wait_change_done();
+    end
+  end
 
   // Rounds 11 to 13, and some later rounds of fe resets alone, run the core
   // clock below fe_clk during the burst, so the read side of the crossing
@@ -205,7 +249,7 @@ task automatic burst_round(input integer number);
     else has_fe = 1'b1;
   end
   if (number > 13 && !has_core) begin
-    slow = 1'($urandom_range(0, 1));
+    slow        = 1'($urandom_range(0, 1));
     slow_factor = $urandom_range(0, 1) != 0 ? 1.24 : 1.0 + $urandom_range(1, 40) / 10.0;
   end
   foreach (burst[index]) begin
@@ -224,14 +268,18 @@ task automatic burst_round(input integer number);
   // state before the burst
   wait_mid_window();
   scratch = $urandom;
-  u_axil.write(REG_SCRATCH, scratch);
-  u_axil.write(REG_TIME_STATUS, 32'h39);
-  u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-  u_axil.read_check(REG_TIME_STATUS, 32'h6, 32'h3F);
-  u_axil.read(REG_FE_GAP, gap_before);
-  u_axil.read(REG_FE_MISSING_L1, missing_before[0]);
-  u_axil.read(REG_FE_MISSING_L5, missing_before[1]);
-  u_axil.read(REG_FE_DROPPED, dropped_before);
+  queue_access("W", REG_SCRATCH, scratch);
+  queue_access("W", REG_TIME_STATUS, 32'h39);
+  queue_access("W", REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  queue_access("C", REG_TIME_STATUS, 32'h6, 32'h3F);
+  queue_access("R", REG_FE_GAP);
+  queue_access("R", REG_FE_MISSING_L1);
+  queue_access("R", REG_FE_MISSING_L5);
+  queue_access("R", REG_FE_DROPPED);
+  run_accesses();
+  gap_before = access_data[0];
+  missing_before = '{access_data[1], access_data[2]};
+  dropped_before = access_data[3];
 
   // The burst. With a core reset in it, every sample driven before the last
   // one goes out as missing, so a stale entry shows in FE_MISSING.
@@ -250,8 +298,9 @@ task automatic burst_round(input integer number);
   end
   wait_fe(100);
   if (has_core) begin
-    u_axil.read_check(REG_FE_CTRL, 32'h0);
-    u_axil.write(REG_FE_CTRL, 32'h1);
+    queue_access("C", REG_FE_CTRL, 32'h0);
+    queue_access("W", REG_FE_CTRL, 32'h1);
+    run_accesses();
     for (integer band = 0; band < 2; band++) bank_logged[band] = 1'b0;
   end
   wait_fe(100);
@@ -271,23 +320,38 @@ task automatic burst_round(input integer number);
     u_l5.count = u_l5.count - shift;
   end
 
-  // the crossing runs again
-  u_axil.read_check(REG_FE_STATUS, 32'h5, 32'h7);
-  read_fe_count(count);
+  // The crossing runs again, and no stale or missing sample reached the
+  // core. A core reset clears the registers, fe resets keep them.
+  queue_access("C", REG_FE_STATUS, 32'h5, 32'h7);
+  queue_access("C", REG_FE_GAP, has_core ? 32'h0 : gap_before);
+  queue_access("C", REG_FE_MISSING_L1, has_core ? 32'h0 : missing_before[0]);
+  queue_access("C", REG_FE_MISSING_L5, has_core ? 32'h0 : missing_before[1]);
+  queue_access("C", REG_SCRATCH, has_core ? 32'h0 : scratch);
+  if (has_core) begin
+    queue_access("C", REG_IRQ_ENABLE, 32'h0);
+    queue_access("C", REG_PPS_WIDTH, 32'd4092000);
+    queue_access("C", REG_FE_STATS_CTRL, 32'h0000_0C00);
+    queue_access("C", REG_FE_STATS_HELD, 32'h0);
+    queue_access("C", REG_FE_STATS_LOST_L1, 32'h0);
+    queue_access("C", REG_FE_STATS_LOST_L5, 32'h0);
+  end
+  queue_access("R", REG_IRQ_STATUS);
+  queue_access("R", REG_FE_DROPPED);
+  queue_access("R", REG_TIME_STATUS);
+  queue_access("R", REG_FE_COUNT_LO);
+  queue_access("R", REG_FE_COUNT_HI);
+  run_accesses();
+  irq_status = access_data[0];
+  dropped = access_data[1];
+  time_status = access_data[2];
+  count = {access_data[4], access_data[3]};
   if (count > u_l1.count || count < u_l1.count - 64)
     fail($sformatf("burst %0d: FE_COUNT %0d, band port at %0d", number, count, u_l1.count));
-
-  // no stale or missing sample reached the core
-  u_axil.read_check(REG_FE_GAP, has_core ? 32'h0 : gap_before);
-  u_axil.read_check(REG_FE_MISSING_L1, has_core ? 32'h0 : missing_before[0]);
-  u_axil.read_check(REG_FE_MISSING_L5, has_core ? 32'h0 : missing_before[1]);
-  u_axil.read(REG_IRQ_STATUS, irq_status);
   if ((irq_status & IRQ_LOSS_BIT) != 0)
     fail($sformatf("burst %0d: FE_LOSS raised, IRQ_STATUS %h", number, irq_status));
 
   // Entries dropped: after an fe reset only those of the crossing's hold,
   // after a core reset alone those the fe side sent meanwhile
-  u_axil.read(REG_FE_DROPPED, dropped);
   if (has_fe && !has_core && dropped > 64)
     fail($sformatf("burst %0d: FE_DROPPED %0d after fe resets", number, dropped));
   if (has_core && !has_fe && dropped == dropped_before)
@@ -299,7 +363,6 @@ task automatic burst_round(input integer number);
   if (!has_core) break_expected = 1;
   else if (!has_fe || fe_assert_last < core_assert_last) break_expected = 0;
   else break_expected = -1;
-  u_axil.read(REG_TIME_STATUS, time_status);
   if (time_status[2:1] != 0)
     fail($sformatf("burst %0d: TIME_STATUS %h, time valid or a change pending", number, time_status
          ));
@@ -315,26 +378,15 @@ task automatic burst_round(input integer number);
   if (break_expected < 0)
     $display("%t burst %0d: BREAK %0d where either is allowed", $realtime, number, time_status[0]);
 
-  // registers: cleared by a core reset, kept through fe resets
-  if (has_core) begin
-    u_axil.read_check(REG_SCRATCH, 32'h0);
-    u_axil.read_check(REG_IRQ_ENABLE, 32'h0);
-    u_axil.read_check(REG_PPS_WIDTH, 32'd4092000);
-    u_axil.read_check(REG_FE_STATS_CTRL, 32'h0000_0C00);
-    u_axil.read_check(REG_FE_STATS_HELD, 32'h0);
-    u_axil.read_check(REG_FE_STATS_LOST_L1, 32'h0);
-    u_axil.read_check(REG_FE_STATS_LOST_L5, 32'h0);
-    log_stats("core_reset");
-  end else begin
-    u_axil.read_check(REG_SCRATCH, scratch);
-    log_stats($sformatf("fereset %0d %0d", at, dropped));
-  end
+  if (has_core) log_stats("core_reset");
+  else log_stats($sformatf("fereset %0d %0d", at, dropped));
   if (has_fe) log_stats($sformatf("shift %0d", shift));
 
   // statistics again, from the band files
   if (has_core) begin
-    u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-    u_axil.write(REG_IRQ_ENABLE, IRQ_STATS_BIT);
+    queue_access("W", REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    queue_access("W", REG_IRQ_ENABLE, IRQ_STATS_BIT);
+    run_accesses();
     wait_mid_window();
     stats_control(12, 1'b1);
   end
