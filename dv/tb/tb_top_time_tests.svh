@@ -457,6 +457,196 @@ task automatic test_pps_resets;
 endtask
 
 // ---------------------------------------------------------------------
+// PPS_EN cleared and set again around the handover of a second
+// ---------------------------------------------------------------------
+localparam longint LOOKAHEAD_COUNTS = 4080;
+localparam integer CHANGE_SET = 0;
+localparam integer CHANGE_STEP = 1;
+localparam integer CHANGE_STEP_BELOW = 2;
+
+task automatic pps_enable(input bit enable);
+  u_axil.write(REG_TIME_CTRL, enable ? 32'h2 : 32'h0);
+  log_time($sformatf("pps_en %0d %0d", enable, u_l1.count));
+endtask
+
+task automatic wait_band(input longint count);
+  while (u_l1.count < count) @(posedge fe_clk);
+endtask
+
+// The cases run one after another, and each task is called from one place,
+// because Verilator copies a task's body into every call.
+task automatic test_pps_disable(input bit window);
+  string label;
+  bit enable;
+  bit enabled;
+  integer change;
+  longint amount;
+  integer rate;
+  logic [31:0] frac;
+  longint toggle_at[2];
+  integer toggle_to[2];
+  longint run_past;
+  bit quiet;
+  bit registers;
+  longint k;
+  longint n_set;
+  longint short_by;
+  longint n_change;
+  longint target;
+  longint seconds;
+  longint samples;
+  integer reports;
+  integer rises;
+  logic [31:0] second, lo, hi;
+
+  power_on();
+  open_time_log();
+  u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  u_axil.write(REG_IRQ_ENABLE, IRQ_PPS_BIT);
+  u_axil.write(REG_PPS_WIDTH, PPS_WIDTH_TEST);
+  log_time($sformatf("width %0d %0d", PPS_WIDTH_TEST, u_l1.count));
+  enabled = 1'b0;
+  k = window ? 4100 : 4000;
+  n_set = 0;
+  short_by = 0;
+
+  for (integer number = window ? 9 : 0; number < (window ? 12 : 9); number++) begin
+    enable = 1'b1;
+    change = CHANGE_SET;
+    amount = 9000;
+    rate = 0;
+    frac = 32'h0;
+    toggle_to = '{-1, -1};
+    toggle_at = '{0, 0};
+    run_past = 2500;
+    quiet = 1'b0;
+    registers = 1'b0;
+    case (number)
+      0: begin
+        label = "enabled";
+        registers = 1'b1;
+      end
+      1: begin
+        label = "cleared long before the second";
+        enable = 1'b0;
+        rate = 30000;
+        frac = 32'd777;
+        quiet = 1'b1;
+        registers = 1'b1;
+      end
+      2: begin
+        // one skipped, because the second passed with PPS_EN clear was tracked
+        label  = "set again, then a step over two seconds";
+        change = CHANGE_STEP;
+        amount = NOMINAL_SAMPLES * 5 / 2;
+        k += 2;
+      end
+      3: begin
+        label = "set again just after the second";
+        enable = 1'b0;
+        toggle_at[0] = 200;
+        toggle_to[0] = 1;
+        run_past = 1000;
+        quiet = 1'b1;
+      end
+      4: begin
+        label  = "a step to 6,000 samples below the next second";
+        change = CHANGE_STEP_BELOW;
+        amount = 6000;
+      end
+      5: begin
+        label = "cleared just before the handover";
+        toggle_at[0] = -LOOKAHEAD_COUNTS - 24;
+        toggle_to[0] = 0;
+        quiet = 1'b1;
+        registers = 1'b1;
+      end
+      6: begin
+        label = "cleared just after the handover";
+        toggle_at[0] = -LOOKAHEAD_COUNTS + 100;
+        toggle_to[0] = 0;
+        registers = 1'b1;
+      end
+      7: begin
+        label = "cleared just before the pulse";
+        toggle_at[0] = -10;
+        toggle_to[0] = 0;
+      end
+      8: begin
+        label = "cleared and set again after the handover";
+        toggle_at = '{-3000, -1500};
+        toggle_to = '{0, 1};
+        registers = 1'b1;
+      end
+      default: begin
+        // PPS_EN set again after the look-ahead found the second, which is
+        // still the next second that T reaches
+        toggle_at[0] = number == 9 ? -LOOKAHEAD_COUNTS + 100 : number == 10 ? -2000 : -200;
+        label = $sformatf("set again %0d counts before the second", -toggle_at[0]);
+        enable = 1'b0;
+        rate = -20000;
+        frac = 32'd5;
+        toggle_to[0] = 1;
+      end
+    endcase
+    log_time({"# ", label});
+    if (enable != enabled) pps_enable(enable);
+    enabled  = enable;
+
+    // a set short of second k, or a step from the last set
+    n_change = u_l1.count + 4600;
+    if (change == CHANGE_SET) begin
+      k++;
+      n_set = n_change;
+      short_by = amount;
+      seconds = k - 1;
+      samples = NOMINAL_SAMPLES - amount;
+      target =
+          crossing(n_set, 128'(k) * SECOND_T - 128'(amount) * SAMPLE_ONE + 128'(frac), rate, k);
+    end else begin
+      if (change == CHANGE_STEP) begin
+        target = n_change;
+      end else begin
+        target = n_change + amount;
+        amount = NOMINAL_SAMPLES + short_by - amount - (n_change - n_set);
+        k++;
+      end
+      seconds = amount / NOMINAL_SAMPLES;
+      samples = amount - seconds * NOMINAL_SAMPLES;
+      rate = 0;
+      frac = 32'h0;
+    end
+    time_change(change == CHANGE_SET ? 1 : 2, n_change, seconds, samples, frac, rate);
+
+    reports = pps_reports;
+    rises   = pin_rises;
+    for (integer toggle = 0; toggle < 2; toggle++) begin
+      if (toggle_to[toggle] < 0) continue;
+      wait_band(target + toggle_at[toggle]);
+      pps_enable(toggle_to[toggle][0]);
+      enabled = toggle_to[toggle][0];
+    end
+    run_to(target + run_past);
+
+    if (quiet) begin
+      if (pps_reports != reports)
+        fail($sformatf("%s: %0d PPS reports", label, pps_reports - reports));
+      if (pin_rises != rises) fail($sformatf("%s: pin rose %0d times", label, pin_rises - rises));
+      u_axil.read_check(REG_IRQ_STATUS, 32'h0, IRQ_PPS_BIT);
+    end
+    if (registers) begin
+      u_axil.read(REG_PPS_COUNT_LO, lo);
+      u_axil.read(REG_PPS_COUNT_HI, hi);
+      u_axil.read(REG_PPS_SEC, second);
+      log_time($sformatf("pps_regs %0d %0d %0d", second, {hi, lo}, u_l1.count));
+    end
+  end
+
+  close_time_log();
+  finish();
+endtask
+
+// ---------------------------------------------------------------------
 // Event tags
 // ---------------------------------------------------------------------
 integer events_expected = 0;
@@ -927,8 +1117,8 @@ endtask
 
 // Hold the core clock in the middle of a statistics window, so that the
 // sample FIFO overflows there. Past about 120 fe_clk cycles the gap fill
-// itself overflows the FIFO again, so the filled counts form more than one
-// run and the model can only bound the window.
+// itself overflows the FIFO again, so the filled counts form two runs, which
+// the model places from the window.
 task automatic stats_overflow(input integer hold);
   longint        first;
   logic   [31:0] gap_before;
@@ -956,7 +1146,7 @@ task automatic stats_overflow(input integer hold);
             first,
             u_l1.count,
             gap_after - gap_before,
-            hold <= 120 ? "exact" : "bounds"
+            hold <= 120 ? "exact" : "cascade"
             ));
   check_options = {check_options, $sformatf(" --lost %0d %0d", first - 64, u_l1.count + 64)};
   windows(1);
