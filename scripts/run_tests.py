@@ -20,6 +20,9 @@ DEFAULT_TIMEOUT = 600
 BUILDS = {}
 BUILDS_LOCK = threading.Lock()
 
+# Processor time of the commands each thread ran
+CPU = threading.local()
+
 
 class Test:
     def __init__(self, name, files, top, args, seed, timeout, sim):
@@ -30,17 +33,24 @@ class Test:
         self.seed = seed or "1"
         self.timeout = int(timeout or DEFAULT_TIMEOUT)
         self.sim = sim or "team"
+        # niceness of the test's commands, and the compile jobs of its build
+        self.nice = 0
+        self.build_jobs = 2
 
 
 class Result:
-    def __init__(self, test, passed, reason="", kind="", seconds=0.0, log=""):
+    def __init__(self, test, passed, reason="", kind="", seconds=0.0, log="", cpu=0.0,
+                 started=0.0):
         self.test = test
         self.passed = passed
         self.reason = reason
         # kind: pass, fail, build, timeout or missing
         self.kind = kind or ("pass" if passed else "fail")
         self.seconds = seconds
+        # processor seconds, including the shared build if this test ran it
+        self.cpu = cpu
         self.log = log
+        self.started = started
 
 
 def read_manifest(path):
@@ -86,19 +96,38 @@ def fill(template, values):
     return template
 
 
-def run_shell(command, cwd, log, timeout):
+def run_shell(command, cwd, log, timeout, nice=0):
     """Run one command into an open log. Returns the exit code, or None on time-out."""
     log.write("$ %s\n" % command)
     log.flush()
-    process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                               stdin=subprocess.DEVNULL, start_new_session=True,
-                               executable="/bin/bash")
-    try:
-        return process.wait(timeout=max(timeout, 1))
-    except subprocess.TimeoutExpired:
+    words = ["/bin/bash", "-c", command]
+    if nice:
+        words = ["nice", "-n", str(nice)] + words
+    process = subprocess.Popen(words, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                               stdin=subprocess.DEVNULL, start_new_session=True)
+    code = wait(process, timeout)
+    if code is None:
         os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return None
+        wait(process, None)
+    return code
+
+
+def wait(process, timeout):
+    """Wait for a command and charge its processor time, with that of its children, to the
+    calling thread's test. Returns the exit code, or None on time-out."""
+    deadline = None if timeout is None else time.time() + max(timeout, 1)
+    delay = 0.01
+    while True:
+        pid, status, usage = os.wait4(process.pid, 0 if deadline is None else os.WNOHANG)
+        if pid:
+            break
+        if time.time() > deadline:
+            return None
+        time.sleep(delay)
+        delay = min(2 * delay, 0.5)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    CPU.seconds = getattr(CPU, "seconds", 0.0) + usage.ru_utime + usage.ru_stime
+    return process.returncode
 
 
 def judge(log_text, errors_regex):
@@ -132,9 +161,14 @@ def shared_build(test, values, out_dir, log, deadline):
         if entry[1] == "not built":
             shutil.rmtree(folder, ignore_errors=True)
             os.makedirs(folder)
+            began = time.time()
+            cpu_began = getattr(CPU, "seconds", 0.0)
             with open(os.path.join(folder, "log.txt"), "w") as build_log:
                 entry[1] = run_shell(fill(tool_setting(test.sim, "BUILD"), values), folder,
-                                     build_log, deadline - time.time())
+                                     build_log, deadline - time.time(), test.nice)
+            with open(os.path.join(folder, "times.txt"), "w") as times:
+                times.write("wall %.1f cpu %.1f\n" % (time.time() - began,
+                                                     getattr(CPU, "seconds", 0.0) - cpu_began))
         log.write("build in %s, exit %s\n" % (folder, entry[1]))
         with open(os.path.join(folder, "log.txt"), errors="replace") as build_log:
             log.write(build_log.read())
@@ -143,6 +177,7 @@ def shared_build(test, values, out_dir, log, deadline):
 
 def run_test(test, root, out_dir):
     start = time.time()
+    cpu_start = getattr(CPU, "seconds", 0.0)
     run_dir = os.path.abspath(os.path.join(out_dir, test.name))
     shutil.rmtree(run_dir, ignore_errors=True)
     os.makedirs(run_dir)
@@ -150,7 +185,8 @@ def run_test(test, root, out_dir):
     status_path = os.path.join(run_dir, "status.txt")
 
     def finish(passed, reason="", kind=""):
-        result = Result(test, passed, reason, kind, time.time() - start, log_path)
+        result = Result(test, passed, reason, kind, time.time() - start, log_path,
+                        getattr(CPU, "seconds", 0.0) - cpu_start, start)
         if not os.path.exists(log_path):
             with open(log_path, "w") as log:
                 log.write("%s\n" % reason)
@@ -176,6 +212,7 @@ def run_test(test, root, out_dir):
         "args": test.args,
         "dir": run_dir,
         "status": status_path,
+        "build_jobs": str(test.build_jobs),
     }
     deadline = start + test.timeout
     with open(log_path, "w") as log:
@@ -186,7 +223,8 @@ def run_test(test, root, out_dir):
                 return finish(False, "build timed out after %d s" % test.timeout, "timeout")
             if code != 0:
                 return finish(False, "build failed (exit %d)" % code, "build")
-        code = run_shell(fill(run_template, values), run_dir, log, deadline - time.time())
+        code = run_shell(fill(run_template, values), run_dir, log, deadline - time.time(),
+                         test.nice)
 
     if code is None:
         return finish(False, "timed out after %d s" % test.timeout, "timeout")
@@ -204,13 +242,32 @@ def run_test(test, root, out_dir):
     return finish(True)
 
 
-def run_all(tests, root, out_dir, jobs):
-    # Tests with a build step are the slow ones, so they start first
-    order = sorted(tests, key=lambda t: not tool_setting(t.sim, "BUILD"))
+def start_order(tests):
+    """Longest first, as far as the manifest tells: tests with a build step, then
+    top-level tests, then by time-out."""
+    return sorted(tests, key=lambda t: (not tool_setting(t.sim, "BUILD"),
+                                        not t.files.startswith("dv/tb/"), -t.timeout))
+
+
+def run_all(tests, root, out_dir, jobs, order=None):
+    order = order or start_order(tests)
+    began = time.time()
     with ThreadPoolExecutor(max_workers=max(jobs, 1)) as pool:
         done = dict(zip([t.name for t in order],
                         pool.map(lambda t: run_test(t, root, out_dir), order)))
+    write_times(os.path.join(out_dir, "times.tsv"), [done[t.name] for t in order], began)
     return [done[t.name] for t in tests]
+
+
+def write_times(path, results, began):
+    """Start, wall and processor seconds of each test, in the order they were started."""
+    os.makedirs(os.path.dirname(os.path.abspath(path)), exist_ok=True)
+    with open(path, "w") as table:
+        table.write("test\tstart\twall\tcpu\n")
+        for result in results:
+            table.write("%s\t%.1f\t%.1f\t%.1f\n" % (
+                result.test.name, result.started - began, result.seconds,
+                result.cpu))
 
 
 def main():
