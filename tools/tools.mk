@@ -2,8 +2,8 @@
 #
 # Templates are filled in by the scripts: {root} the tree being tested, {files}
 # a file list, {top} a top module, {seed}, {args} plusargs, {dir} the run folder,
-# {build} a build folder that tests of one testbench share, {status} a file the
-# simulator writes at the end.
+# {build} a build folder that tests of one testbench share, {build_jobs} the
+# compile jobs of that build, {status} a file the simulator writes at the end.
 
 # Simulator (Poppy). A run that did not build leaves "refused" in the status file.
 SIM_TEAM_RUN      = poppy sim --timescale 1ns/1ps -F {files} --top {top} --seed {seed} \
@@ -26,8 +26,9 @@ SIM_POPPY_ERRORS  = $(SIM_TEAM_ERRORS)
 # the default -Os, and the run went from 4 s to 17 s, so short tests gain.
 VERILATOR_OPTS = --binary --timing --assert --timescale 1ns/1ps --x-assign unique \
                  --x-initial unique -Wno-ZERODLY
-VERILATOR_CXX  = -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-SIM_VERILATOR_BUILD = verilator $(VERILATOR_OPTS) -j 2 $(VERILATOR_CXX) \
+VERILATOR_CXX  = -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+                 -f $(CURDIR)/tools/verilated_cache.mk"
+SIM_VERILATOR_BUILD = verilator $(VERILATOR_OPTS) -j {build_jobs} $(VERILATOR_CXX) \
                       {root}/lint/waivers.vlt -F {files} --top-module {top} \
                       -Mdir {build} -o sim
 SIM_VERILATOR_RUN     = {build}/sim +verilator+seed+{seed} +verilator+rand+reset+2 {args}
@@ -39,13 +40,18 @@ SIM_VERILATOR_ERRORS  = ^%(Error|Fatal)
 # which -O0 made several times slower, so the model is built at -O1 apart
 # from its first file (see verilated_opt.mk).
 VERILATOR_COV_CXX = -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
-                    -f {root}/tools/verilated_opt.mk"
-SIM_VCOV_BUILD  = verilator $(VERILATOR_OPTS) --coverage-line --coverage-user -j 2 \
+                    -f {root}/tools/verilated_opt.mk -f $(CURDIR)/tools/verilated_cache.mk"
+SIM_VCOV_BUILD  = verilator $(VERILATOR_OPTS) --coverage-line --coverage-user -j {build_jobs} \
                   $(VERILATOR_COV_CXX) {root}/lint/waivers.vlt {root}/dv/coverage/coverage.vlt \
                   -F {files} -F {root}/dv/coverage/files.f --top-module {top} \
                   -Mdir {build} -o sim
 SIM_VCOV_RUN    = $(SIM_VERILATOR_RUN) +verilator+coverage+file+{dir}/coverage.dat
 SIM_VCOV_ERRORS = $(SIM_VERILATOR_ERRORS)
+
+# Compiler cache for the Verilator runtime objects (see verilated_cache.mk),
+# kept in the build folder so that it needs no home directory
+CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_DIR
 
 # Coverage data: merge, lcov file and annotated sources
 COV_MERGE_CMD    = verilator_coverage --write {out} {inputs}
