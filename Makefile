@@ -22,6 +22,7 @@ MUTANT_OUT   ?= build/mutants
 COVERAGE_OUT ?= build/coverage
 COVERAGE_TESTS ?= dv/coverage/tests.list
 COVERAGE_ARGS  ?=
+COVERAGE_UNIT_NICE ?= 5
 
 CI_STEPS     := lint test elab coverage formal mutants
 MANIFEST     := $(TEST_OUT)/manifest.tsv
@@ -67,11 +68,13 @@ formal:
 	  --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # Line and branch coverage of the RTL and the cover points, from the tests in
-# dv/coverage/tests.list built with coverage
+# dv/coverage/tests.list built with coverage. The unit tests are niced so that
+# the top-level builds and runs, the longest path, keep their cores.
 coverage: manifest
 	@$(PYTHON) scripts/coverage.py --manifest $(MANIFEST) --tests $(COVERAGE_TESTS) \
 	  --exclude dv/coverage/exclude.list --misses dv/coverage/misses.list \
-	  --points dv/coverage/points.list --out $(COVERAGE_OUT) --jobs $(JOBS) $(COVERAGE_ARGS)
+	  --points dv/coverage/points.list --out $(COVERAGE_OUT) --jobs $(JOBS) \
+	  --unit-nice $(COVERAGE_UNIT_NICE) $(COVERAGE_ARGS)
 
 # Each step prints its own summary; a failed step stops the rest
 ci:

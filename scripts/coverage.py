@@ -9,6 +9,7 @@ import shlex
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
@@ -34,6 +35,11 @@ UNITS = [
 # Top-level file lists name the build
 BUILD_LISTS = {"dv/tb/files_l1.f": "l1", "dv/tb/files_l1l5.f": "l1l5"}
 BUILDS = ["l1", "l1l5"]
+
+# Compile jobs of a top-level build. Its C++ is grouped into about as many files
+# as it has jobs, and with two the largest group took longer than the testbench
+# file that cannot be split.
+TOP_BUILD_JOBS = 4
 
 
 class Problem(Exception):
@@ -166,24 +172,50 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def start_order(tests):
+def unit_order(tests):
     """First test of every testbench, so that the builds overlap instead of
-    waiting for each other, then the other top-level tests, which are the
-    long ones, then the rest round-robin."""
+    waiting for each other, then the rest round-robin."""
     groups = {}
     for test in tests:
         groups.setdefault((test.files, test.top), []).append(test)
-    queues = sorted(groups.values(), key=lambda g: g[0].files not in BUILD_LISTS)
+    queues = list(groups.values())
     order = [queue.pop(0) for queue in queues]
-    for queue in queues:
-        if queue and queue[0].files in BUILD_LISTS:
-            order.extend(queue)
-            queue.clear()
     while any(queues):
         for queue in queues:
             if queue:
                 order.append(queue.pop(0))
     return order
+
+
+def run_all(tests, root, out_dir, jobs, unit_nice):
+    """Run the top-level tests of each build one after another in a chain of its
+    own, in the listed order, and the unit tests niced in a pool beside them.
+    A top-level build and its longest run make the step's longest path, so the
+    chains never wait for a worker and keep their priority."""
+    chains = {}
+    units = []
+    for test in tests:
+        if test.files in BUILD_LISTS:
+            test.build_jobs = TOP_BUILD_JOBS
+            chains.setdefault((test.files, test.top), []).append(test)
+        else:
+            test.nice = unit_nice
+            units.append(test)
+
+    def run_chain(chain):
+        return [run_tests.run_test(test, root, out_dir) for test in chain]
+
+    began = time.time()
+    with ThreadPoolExecutor(max_workers=max(len(chains), 1)) as chain_pool:
+        chain_results = chain_pool.map(run_chain, chains.values())
+        with ThreadPoolExecutor(max_workers=max(jobs, 1)) as unit_pool:
+            unit_results = list(unit_pool.map(
+                lambda test: run_tests.run_test(test, root, out_dir), unit_order(units)))
+        results = [result for chain in chain_results for result in chain] + unit_results
+    run_tests.write_times(os.path.join(out_dir, "times.tsv"),
+                          sorted(results, key=lambda result: result.started), began)
+    done = {result.test.name: result for result in results}
+    return [done[test.name] for test in tests]
 
 
 def fill(template, values):
@@ -214,6 +246,8 @@ def main():
     parser.add_argument("--points", required=True, help="cover points of the test plan")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--unit-nice", type=int, default=0,
+                        help="niceness of the unit tests beside the top-level chains")
     parser.add_argument("--report-only", action="store_true",
                         help="read the data of an earlier run instead of running the tests")
     options = parser.parse_args()
@@ -253,7 +287,7 @@ def main():
     test_out = os.path.join(options.out, "tests")
     os.makedirs(test_out, exist_ok=True)
     if not options.report_only:
-        results = run_tests.run_all(start_order(chosen), root, test_out, options.jobs)
+        results = run_all(chosen, root, test_out, options.jobs, options.unit_nice)
         for result in results:
             word = "PASS" if result.passed else "FAIL"
             print("%-6s %-36s %7.1f s  %s" % (word, result.test.name, result.seconds, result.reason))
