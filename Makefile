@@ -25,6 +25,7 @@ COVERAGE_ARGS  ?=
 COVERAGE_UNIT_NICE ?= 5
 
 CI_STEPS     := lint test elab coverage formal mutants
+CI_LANES     ?= 0 coverage, 5 formal mutants, 5 lint elab test
 MANIFEST     := $(TEST_OUT)/manifest.tsv
 MUTANT_TABLE ?= dv/mutants.tsv
 MUTANT_UNITS ?= dv/mutants_units.list
@@ -40,9 +41,12 @@ test_row = $(strip $(1))$(tab)$(strip $($(1)_FILES))$(tab)$(strip $($(1)_TOP))$(
 
 .PHONY: manifest test lint elab mutants coverage formal ci sim-speed tool-versions check-tools
 
+# Steps that make ci runs side by side each write the manifest, so it is written
+# under a name of its own and renamed, which a reader never sees half done
 manifest:
-	$(shell mkdir -p $(dir $(MANIFEST)))$(file >$(MANIFEST),$(foreach t,$(TESTS),$(call test_row,$(t))$(newline)))
-	@true
+	$(eval manifest_part := $(MANIFEST).$(shell echo $$PPID))
+	$(shell mkdir -p $(dir $(MANIFEST)))$(file >$(manifest_part),$(foreach t,$(TESTS),$(call test_row,$(t))$(newline)))
+	@mv -f $(manifest_part) $(MANIFEST)
 
 test: manifest
 	@$(PYTHON) scripts/run_tests.py --manifest $(MANIFEST) --out $(TEST_OUT) --jobs $(JOBS) \
@@ -76,21 +80,11 @@ coverage: manifest
 	  --points dv/coverage/points.list --out $(COVERAGE_OUT) --jobs $(JOBS) \
 	  --unit-nice $(COVERAGE_UNIT_NICE) $(COVERAGE_ARGS)
 
-# Each step prints its own summary; a failed step stops the rest
+# Every step runs, in lanes side by side. The first lane holds the longest
+# path and keeps normal priority; the others are niced and fill the cores it
+# leaves. Each step prints its own summary when it ends.
 ci:
-	@passed=0; failed=0; summary=""; \
-	for step in $(CI_STEPS); do \
-	  if [ $$failed -ne 0 ]; then summary+="$$step: not run"$$'\n'; failed=$$((failed + 1)); continue; fi; \
-	  echo "== make $$step"; \
-	  if $(MAKE) --no-print-directory $$step; then \
-	    summary+="$$step: PASS"$$'\n'; passed=$$((passed + 1)); \
-	  else \
-	    summary+="$$step: FAIL"$$'\n'; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	echo "== ci"; printf '%s' "$$summary"; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	@$(PYTHON) scripts/run_ci.py --make "$(MAKE)" --steps "$(CI_STEPS)" --lanes "$(CI_LANES)"
 
 # Simulator compile time and run rate on the synchronous FIFO testbench
 sim-speed:
