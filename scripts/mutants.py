@@ -417,8 +417,14 @@ def run(options):
 
     jobs_root = options.out
     os.makedirs(jobs_root, exist_ok=True)
+    # Rows start in the order the test runner would start their tests, longest first
+    rank = {test.name: index for index, test in enumerate(run_tests.start_order(list(
+        tests.values())))}
+    order = sorted(chosen, key=lambda row: rank.get(row["test"], -1))
     with ThreadPoolExecutor(max_workers=max(options.jobs, 1)) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, tests, jobs_root), chosen))
+        done = dict(zip([row["id"] for row in order],
+                        pool.map(lambda row: run_row(row, tests, jobs_root), order)))
+    outcomes = [done[row["id"]] for row in chosen]
 
     passed = failed = 0
     with open(os.path.join(jobs_root, "results.tsv"), "w") as results:
