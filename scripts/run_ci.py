@@ -11,10 +11,10 @@ import time
 PRINT_LOCK = threading.Lock()
 
 
-def run_step(make, step, nice, log_dir, began):
+def run_step(make, step, nice, settings, log_dir, began):
     """Run one make step into its own log. Returns (passed, wall seconds, processor seconds)."""
     log_path = os.path.join(log_dir, "%s.log" % step)
-    command = [make, "--no-print-directory", step]
+    command = [make, "--no-print-directory", step] + settings
     if nice:
         command = ["nice", "-n", str(nice)] + command
     start = time.time()
@@ -27,7 +27,7 @@ def run_step(make, step, nice, log_dir, began):
     cpu = usage.ru_utime + usage.ru_stime
     with PRINT_LOCK:
         print("== make %s (from %.0f s to %.0f s, %.0f s of processor time)" % (
-            step, start - began, time.time() - began, cpu))
+            " ".join([step] + settings), start - began, time.time() - began, cpu))
         with open(log_path, errors="replace") as log:
             sys.stdout.write(log.read())
         if code != 0:
@@ -40,25 +40,29 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--steps", required=True, help="every step that CI must run")
     parser.add_argument("--lanes", required=True,
-                        help="lanes separated by commas, each a niceness and the steps it runs "
-                             "one after another")
+                        help="lanes separated by commas, each a niceness, the steps it runs "
+                             "one after another, and make settings (JOBS=4) for them")
     parser.add_argument("--make", default="make")
     parser.add_argument("--out", default=os.path.join("build", "ci"))
     options = parser.parse_args()
 
     # Every step in exactly one lane
     wanted = options.steps.split()
-    lanes = [lane.split() for lane in options.lanes.split(",") if lane.strip()]
-    placed = [step for lane in lanes for step in lane[1:]]
+    lanes = []
+    for words in [lane.split() for lane in options.lanes.split(",") if lane.strip()]:
+        lanes.append((words[0], [w for w in words[1:] if "=" not in w],
+                      [w for w in words[1:] if "=" in w]))
+    placed = [step for _, steps, _ in lanes for step in steps]
     problems = []
     for step in wanted:
         if placed.count(step) != 1:
             problems.append("step %s is in %d lanes" % (step, placed.count(step)))
     for step in sorted(set(placed) - set(wanted)):
         problems.append("lane step %s is not a CI step" % step)
-    for lane in lanes:
-        if not lane[0].lstrip("-").isdigit():
-            problems.append("lane '%s' does not start with a niceness" % " ".join(lane))
+    for nice, steps, settings in lanes:
+        if not nice.lstrip("-").isdigit():
+            problems.append("lane '%s' does not start with a niceness" % " ".join(
+                [nice] + steps + settings))
     if problems:
         for problem in problems:
             print("FAIL   %s" % problem)
@@ -70,8 +74,9 @@ def main():
     outcomes = {}
 
     def run_lane(lane):
-        for step in lane[1:]:
-            outcomes[step] = run_step(options.make, step, int(lane[0]), options.out, began)
+        nice, steps, settings = lane
+        for step in steps:
+            outcomes[step] = run_step(options.make, step, int(nice), settings, options.out, began)
 
     threads = [threading.Thread(target=run_lane, args=(lane,)) for lane in lanes]
     for thread in threads:
