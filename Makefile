@@ -25,7 +25,7 @@ COVERAGE_ARGS  ?=
 COVERAGE_UNIT_NICE ?= 5
 
 CI_STEPS     := lint test elab coverage formal mutants
-CI_LANES     ?= 0 coverage JOBS=4, 5 formal mutants FORMAL_JOBS=4 JOBS=5, 5 lint elab test JOBS=5
+CI_LANES     ?= 0 coverage JOBS=6, 5 formal mutants FORMAL_JOBS=4 JOBS=4, 5 lint elab test JOBS=4
 MANIFEST     := $(TEST_OUT)/manifest.tsv
 MUTANT_TABLE ?= dv/mutants.tsv
 MUTANT_UNITS ?= dv/mutants_units.list
@@ -82,9 +82,11 @@ coverage: manifest
 
 # Every step runs, in lanes side by side. The first lane holds the longest
 # path and keeps normal priority; the others are niced and fill the cores it
-# leaves. Each lane's jobs are limited so that the Verilator builds of coverage
-# and test together stay well inside the machine's 24 GB. Each step prints
-# its own summary when it ends.
+# leaves. Coverage has the most work, so it gets the most jobs and is the lane
+# that still fills the cores at the end. The jobs of all lanes together are
+# limited so that the Verilator builds of coverage and test, which run at the
+# same time, stay inside the machine's 24 GB. Each step prints its own summary
+# when it ends.
 ci:
 	@$(PYTHON) scripts/run_ci.py --make "$(MAKE)" --steps "$(CI_STEPS)" --lanes "$(CI_LANES)"
 
