@@ -124,7 +124,7 @@ def wait(process, timeout):
         if time.time() > deadline:
             return None
         time.sleep(delay)
-        delay = min(2 * delay, 0.5)
+        delay = min(2 * delay, 0.05)
     process.returncode = os.waitstatus_to_exitcode(status)
     CPU.seconds = getattr(CPU, "seconds", 0.0) + usage.ru_utime + usage.ru_stime
     return process.returncode
