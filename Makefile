@@ -25,7 +25,10 @@ COVERAGE_ARGS  ?=
 COVERAGE_UNIT_NICE ?= 5
 
 CI_STEPS     := lint test elab coverage formal mutants
-CI_LANES     ?= 0 coverage JOBS=6, 5 formal mutants FORMAL_JOBS=4 JOBS=4, 5 lint elab test JOBS=4
+ci_jobs       = $(shell n=$$(( $(JOBS) * $(1) / 4 )); echo $$(( n > 0 ? n : 1 )))
+CI_LANES     ?= 0 coverage JOBS=$(call ci_jobs,3), \
+                5 formal mutants FORMAL_JOBS=$(call ci_jobs,2) JOBS=$(call ci_jobs,2), \
+                5 lint elab test JOBS=$(call ci_jobs,2)
 MANIFEST     := $(TEST_OUT)/manifest.tsv
 MUTANT_TABLE ?= dv/mutants.tsv
 MUTANT_UNITS ?= dv/mutants_units.list
@@ -82,10 +85,10 @@ coverage: manifest
 
 # Every step runs, in lanes side by side. The first lane holds the longest
 # path and keeps normal priority; the others are niced and fill the cores it
-# leaves. Coverage has the most work, so it gets the most jobs and is the lane
-# that still fills the cores at the end. The jobs of all lanes together are
-# limited so that the Verilator builds of coverage and test, which run at the
-# same time, stay inside the machine's 24 GB. Each step prints its own summary
+# leaves. Coverage has the most work, so it gets three quarters of JOBS and is
+# the lane that still fills the cores at the end, and the other lanes get half
+# each. Giving every lane all of JOBS would put the Verilator builds of coverage
+# and test at risk of the machine's 24 GB. Each step prints its own summary
 # when it ends.
 ci:
 	@$(PYTHON) scripts/run_ci.py --make "$(MAKE)" --steps "$(CI_STEPS)" --lanes "$(CI_LANES)"
