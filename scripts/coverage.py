@@ -188,10 +188,11 @@ def unit_order(tests):
 
 
 def run_all(tests, root, out_dir, jobs, unit_nice):
-    """Run the top-level tests of each build one after another in a chain of its
-    own, in the listed order, and the unit tests niced in a pool beside them.
-    A top-level build and its longest run make the step's longest path, so the
-    chains never wait for a worker and keep their priority."""
+    """Run the top-level tests of each build in a chain of its own, the first
+    listed test with the build and then the others side by side, and the unit
+    tests niced in a pool beside them. A top-level build and its longest run make
+    the step's longest path, so the chains never wait for a worker and keep
+    their priority."""
     chains = {}
     units = []
     for test in tests:
@@ -203,7 +204,10 @@ def run_all(tests, root, out_dir, jobs, unit_nice):
             units.append(test)
 
     def run_chain(chain):
-        return [run_tests.run_test(test, root, out_dir) for test in chain]
+        first = run_tests.run_test(chain[0], root, out_dir)
+        with ThreadPoolExecutor(max_workers=max(len(chain) - 1, 1)) as rest:
+            return [first] + list(rest.map(lambda test: run_tests.run_test(test, root, out_dir),
+                                           chain[1:]))
 
     began = time.time()
     with ThreadPoolExecutor(max_workers=max(len(chains), 1)) as chain_pool:
