@@ -27,7 +27,7 @@ COVERAGE_UNIT_NICE ?= 5
 CI_STEPS     := lint test elab coverage formal mutants
 ci_jobs       = $(shell n=$$(( $(JOBS) * $(1) / 4 )); echo $$(( n > 0 ? n : 1 )))
 CI_LANES     ?= 0 coverage JOBS=$(call ci_jobs,3), 0 formal FORMAL_JOBS=$(call ci_jobs,2), \
-                5 mutants JOBS=$(call ci_jobs,2), 5 lint elab test JOBS=$(call ci_jobs,2)
+                5 mutants JOBS=$(call ci_jobs,2), 5 lint elab test JOBS=$(call ci_jobs,3)
 MANIFEST     := $(TEST_OUT)/manifest.tsv
 MUTANT_TABLE ?= dv/mutants.tsv
 MUTANT_UNITS ?= dv/mutants_units.list
@@ -85,11 +85,10 @@ coverage: manifest
 # Every step runs, in lanes side by side. Coverage holds the longest path and
 # keeps normal priority, and so does formal, whose proofs have a time limit
 # and use few cores. The other lanes are niced and fill the cores those leave.
-# Coverage has the most work, so it gets three quarters of JOBS and is the
-# lane that still fills the cores at the end, and the other lanes get half
-# each. Giving every lane all of JOBS would put the Verilator builds of
-# coverage and test at risk of the machine's 24 GB. Each step prints its own
-# summary when it ends.
+# Coverage and test have the most work and get three quarters of JOBS each,
+# formal and the mutants half. Giving every lane all of JOBS would put the
+# Verilator builds of coverage and test, which start together, at risk of the
+# machine's 24 GB. Each step prints its own summary when it ends.
 ci:
 	@$(PYTHON) scripts/run_ci.py --make "$(MAKE)" --steps "$(CI_STEPS)" --lanes "$(CI_LANES)"
 
