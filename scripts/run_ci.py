@@ -22,7 +22,7 @@ def run_step(make, step, nice, settings, log_dir, began):
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL)
         _, status, usage = os.wait4(process.pid, 0)
-    code = os.waitstatus_to_exitcode(status)
+    code = process.returncode = os.waitstatus_to_exitcode(status)
     seconds = time.time() - start
     cpu = usage.ru_utime + usage.ru_stime
     with PRINT_LOCK:
