@@ -22,8 +22,12 @@ MUTANT_OUT   ?= build/mutants
 COVERAGE_OUT ?= build/coverage
 COVERAGE_TESTS ?= dv/coverage/tests.list
 COVERAGE_ARGS  ?=
+COVERAGE_UNIT_NICE ?= 5
 
 CI_STEPS     := lint test elab coverage formal mutants
+ci_jobs       = $(shell n=$$(( $(JOBS) * $(1) / 4 )); echo $$(( n > 0 ? n : 1 )))
+CI_LANES     ?= 0 coverage JOBS=$(call ci_jobs,3), 0 formal FORMAL_JOBS=$(call ci_jobs,2), \
+                5 mutants JOBS=$(call ci_jobs,2), 5 lint elab test JOBS=$(call ci_jobs,3)
 MANIFEST     := $(TEST_OUT)/manifest.tsv
 MUTANT_TABLE ?= dv/mutants.tsv
 MUTANT_UNITS ?= dv/mutants_units.list
@@ -39,9 +43,12 @@ test_row = $(strip $(1))$(tab)$(strip $($(1)_FILES))$(tab)$(strip $($(1)_TOP))$(
 
 .PHONY: manifest test lint elab mutants coverage formal ci sim-speed tool-versions check-tools
 
+# Steps that make ci runs side by side each write the manifest, so it is written
+# under a name of its own and renamed, which a reader never sees half done
 manifest:
-	$(shell mkdir -p $(dir $(MANIFEST)))$(file >$(MANIFEST),$(foreach t,$(TESTS),$(call test_row,$(t))$(newline)))
-	@true
+	$(eval manifest_part := $(MANIFEST).$(shell echo $$PPID))
+	$(shell mkdir -p $(dir $(MANIFEST)))$(file >$(manifest_part),$(foreach t,$(TESTS),$(call test_row,$(t))$(newline)))
+	@mv -f $(manifest_part) $(MANIFEST)
 
 test: manifest
 	@$(PYTHON) scripts/run_tests.py --manifest $(MANIFEST) --out $(TEST_OUT) --jobs $(JOBS) \
@@ -67,27 +74,23 @@ formal:
 	  --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # Line and branch coverage of the RTL and the cover points, from the tests in
-# dv/coverage/tests.list built with coverage
+# dv/coverage/tests.list built with coverage. The unit tests are niced so that
+# the top-level builds and runs, the longest path, keep their cores.
 coverage: manifest
 	@$(PYTHON) scripts/coverage.py --manifest $(MANIFEST) --tests $(COVERAGE_TESTS) \
 	  --exclude dv/coverage/exclude.list --misses dv/coverage/misses.list \
-	  --points dv/coverage/points.list --out $(COVERAGE_OUT) --jobs $(JOBS) $(COVERAGE_ARGS)
+	  --points dv/coverage/points.list --out $(COVERAGE_OUT) --jobs $(JOBS) \
+	  --unit-nice $(COVERAGE_UNIT_NICE) $(COVERAGE_ARGS)
 
-# Each step prints its own summary; a failed step stops the rest
+# Every step runs, in lanes side by side. Coverage holds the longest path and
+# keeps normal priority, and so does formal, whose proofs have a time limit
+# and use few cores. The other lanes are niced and fill the cores those leave.
+# Coverage and test have the most work and get three quarters of JOBS each,
+# formal and the mutants half. Giving every lane all of JOBS would put the
+# Verilator builds of coverage and test, which start together, at risk of the
+# machine's 24 GB. Each step prints its own summary when it ends.
 ci:
-	@passed=0; failed=0; summary=""; \
-	for step in $(CI_STEPS); do \
-	  if [ $$failed -ne 0 ]; then summary+="$$step: not run"$$'\n'; failed=$$((failed + 1)); continue; fi; \
-	  echo "== make $$step"; \
-	  if $(MAKE) --no-print-directory $$step; then \
-	    summary+="$$step: PASS"$$'\n'; passed=$$((passed + 1)); \
-	  else \
-	    summary+="$$step: FAIL"$$'\n'; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	echo "== ci"; printf '%s' "$$summary"; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	@$(PYTHON) scripts/run_ci.py --make "$(MAKE)" --steps "$(CI_STEPS)" --lanes "$(CI_LANES)"
 
 # Simulator compile time and run rate on the synchronous FIFO testbench
 sim-speed:
