@@ -281,9 +281,10 @@ def main():
             test = tests_by_name[name]
             # Only plusargs reach the Verilator binary; the rest are team-simulator options
             args = " ".join(a for a in shlex.split(test.args) if a.startswith("+"))
-            # The coverage build and counters make a run slower, so each gets twice its time
+            # The coverage build and counters make a run slower, and the model is built
+            # inside the first test of a build, so each gets three times its time
             chosen.append(run_tests.Test(name, test.files, test.top, args, test.seed,
-                                         str(2 * test.timeout), "vcov"))
+                                         str(3 * test.timeout), "vcov"))
     except (Problem, OSError, ValueError) as error:
         print("FAIL   %s" % error)
         return 1

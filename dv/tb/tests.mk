@@ -72,12 +72,14 @@ top_fifo_overflow_l1_FILES := dv/tb/files_l1.f
 top_fifo_overflow_l1_TOP := tb_top
 top_fifo_overflow_l1_ARGS := +test=track_one +reset_sync_edges=2 +fifo_overflow +scenario_ms=5 +end_count=190000 +max_cycles=5000000
 top_fifo_overflow_l1_SEED := 27
+top_fifo_overflow_l1_TIMEOUT := 1200
 
 TESTS += top_fifo_overflow_l1l5
 top_fifo_overflow_l1l5_FILES := dv/tb/files_l1l5.f
 top_fifo_overflow_l1l5_TOP := tb_top
 top_fifo_overflow_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +fifo_overflow +scenario_ms=5 +end_count=190000 +max_cycles=5000000
 top_fifo_overflow_l1l5_SEED := 28
+top_fifo_overflow_l1l5_TIMEOUT := 1200
 
 TESTS += top_ring_full_l1
 top_ring_full_l1_FILES := dv/tb/files_l1.f
