@@ -470,6 +470,7 @@ module cpg_time #(
       .clear         (fe_restart),
       .pps_enable    (pps_en),
       .pps_width     (pps_width),
+      .live_count    (live_count),
       .ahead_changed (ahead_changed),
       .ahead_stepped (ahead_stepped),
       .change_is_set (change_is_set),

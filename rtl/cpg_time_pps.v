@@ -5,7 +5,9 @@
 // A higher second is the next pulse, at the look-ahead's count, with its
 // residual and the seconds skipped. While a pulse is on its way to the fe side
 // and until the fe side reports it, the look-ahead is held, because the fe side
-// keeps one target at a time. A set only moves the base second.
+// keeps one target at a time. A set only moves the base second. A second found
+// while PPS_EN is clear is kept pending and handed over if PPS_EN is set before
+// the live count reaches it.
 `include "cpg_defs.vh"
 `include "cpg_time_defs.vh"
 
@@ -16,6 +18,8 @@ module cpg_time_pps (
     input clear,
     input pps_enable,
     input [31:0] pps_width,
+
+    input [`CPG_COUNT_W-1:0] live_count,
 
     input                        ahead_changed,
     input                        ahead_stepped,
@@ -46,6 +50,9 @@ module cpg_time_pps (
   reg  [             TW-1:0] base_reg;
   reg                        req_valid_reg;
   reg                        wait_reg;
+  reg                        pending_reg;
+  reg                        target_new_reg;
+  reg                        short_reg;
   reg  [   `CPG_COUNT_W-1:0] target_count_reg;
   reg  [             TW-1:0] target_sec_reg;
   reg  [`CPG_TIME_SUB_W-1:0] target_sub_reg;
@@ -61,20 +68,45 @@ module cpg_time_pps (
 
   wire                       rebase;
   wire                       crossed;
+  wire                       handover;
+  wire                       reached;
 
-  assign rebase  = ahead_changed & ahead_stepped & change_is_set;
+  assign rebase = ahead_changed & ahead_stepped & change_is_set;
   assign crossed = ahead_changed & !rebase & ahead_valid & (ahead_sec > base_reg);
+
+  // A pending second is judged against the live count of the previous cycle,
+  // because the 64-bit compare is registered. The cycle after a new target is
+  // captured the compare still holds the old target, so it is skipped.
+  assign reached = pending_reg & !target_new_reg & !short_reg;
+  assign handover = pending_reg & !target_new_reg & short_reg & pps_enable & !wait_reg & !rebase & !crossed;
+
+  always @(posedge clk) begin
+    short_reg <= live_count < target_count_reg;
+  end
 
   always @(posedge clk) begin
     if (!rst_n | clear) begin
-      base_reg      <= {TW{1'b0}};
-      req_valid_reg <= 1'b0;
-      wait_reg      <= 1'b0;
+      base_reg       <= {TW{1'b0}};
+      req_valid_reg  <= 1'b0;
+      wait_reg       <= 1'b0;
+      pending_reg    <= 1'b0;
+      target_new_reg <= 1'b0;
     end else begin
+      target_new_reg <= crossed;
       if (rebase | crossed) begin
         base_reg <= ahead_sec;
       end
-      if (crossed & pps_enable) begin
+
+      // second found while PPS_EN is clear
+      if (rebase) begin
+        pending_reg <= 1'b0;
+      end else if (crossed) begin
+        pending_reg <= !pps_enable;
+      end else if (handover | reached) begin
+        pending_reg <= 1'b0;
+      end
+
+      if ((crossed & pps_enable) | handover) begin
         req_valid_reg <= 1'b1;
         wait_reg      <= 1'b1;
       end else if (pps_req_ready) begin
