@@ -127,8 +127,14 @@ the seconds skipped and the late flag, and the ``PPS`` interrupt pulses.
 ``PPS_EN`` gates the pulses. With it clear no pulse is handed to the fe side,
 so none is fired or reported and the ``PPS`` interrupt stays quiet, but
 seconds are still tracked. The first pulse after ``PPS_EN`` is set again is
-for the next second that ``T`` reaches. A pulse already handed to the fe side
-when ``PPS_EN`` is cleared still fires and is reported.
+for the next second that ``T`` reaches. The look-ahead may already have found
+that second while ``PPS_EN`` was clear. It is then kept and handed to the fe
+side when ``PPS_EN`` is set, provided the live count one cycle earlier was
+still below the second's count, and it is dropped once the live count reaches
+that count, on a set and on a restart. When ``PPS_EN`` is set only a few counts
+before the second, the target can reach the fe side after its count, and the
+pulse fires late with the late flag, as for any late target. A pulse already
+handed to the fe side when ``PPS_EN`` is cleared still fires and is reported.
 
 Events
 ------
