@@ -27,6 +27,7 @@ module cpg_time_chk (
     input [15:0] lag_distance,
     input [63:0] live_count,
     input [63:0] ahead_count,
+    input        ahead_changed,
     input [57:0] live_sub,
     input [57:0] ahead_sub,
     input [57:0] trail_sub,
@@ -144,6 +145,14 @@ module cpg_time_chk (
       pps_req_valid && pps_req_ready && pulse_seen |-> target_sec > last_sec)
   else $error("PPS second %0d after %0d", target_sec, last_sec);
 
+  // A request that does not follow a look-ahead step is a second kept while
+  // PPS_EN was clear. Its hand-over is decided one cycle after the live count
+  // is sampled, and that count must still be short of the second.
+  pps_pending_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || fe_restart)
+      $rose(pps_req_valid) && !$past(ahead_changed) |-> $past(live_count, 2) < pps_req_count)
+  else $error("pending PPS second at %0d handed over at live count %0d", pps_req_count, $past(live_count, 2));
+
 endmodule
 
 bind cpg_time cpg_time_chk u_cpg_time_chk (
@@ -169,6 +178,7 @@ bind cpg_time cpg_time_chk u_cpg_time_chk (
     .lag_distance   (lag_reg),
     .live_count     (live_count),
     .ahead_count    (ahead_count),
+    .ahead_changed  (ahead_changed),
     .live_sub       (live_sub),
     .ahead_sub      (ahead_sub),
     .trail_sub      (trail_sub),
