@@ -611,6 +611,42 @@ module tb_time #(
                      request_counts.size()));
   endtask
 
+  // PPS_EN set again near a second the look-ahead found while it was clear
+  task automatic enable_case(input int offset, input longint k, input string name);
+    longint n_set, n_pps;
+    logic [127:0] t_set;
+    reg_write(8'h00, 32'h0);
+    n_set = live + 4500;
+    t_set = k * SECOND - 128'd9000 * ONE + 128'd5;
+    time_set(n_set, t_set, -32'sd20000);
+    n_pps = crossing(n_set, t_set, rate_word(-32'sd20000), k);
+    wait_count(n_pps - longint'(offset));
+    if (request_counts.size() != 0) fail($sformatf("%s: PPS request while PPS_EN was clear", name));
+    reg_write(8'h00, 32'h2);
+    wait_count(n_pps + 4 * 4096);
+    if (offset > 0) begin
+      check_pulses();
+    end else begin
+      if (expected_pulses.size() != 1 || expected_pulses[0].count != n_pps)
+        fail($sformatf("%s: model has %0d pulses, expected one at %0d", name, expected_pulses.size(), n_pps));
+      expected_pulses.delete();
+      if (request_counts.size() != 0)
+        fail($sformatf("%s: PPS request at %0d for a second already passed", name, request_counts[0]));
+    end
+    $display("%s: second %0d at %0d, %0d pulses checked", name, k, n_pps, pulses_checked);
+  endtask
+
+  task automatic test_pps_enable();
+    start_stream(100);
+    reg_write(8'h60, 32'd1234);
+    enable_case(3980, 500, "set 3980 before the second");
+    enable_case(200, 501, "set 200 before the second");
+    enable_case(-20, 502, "set 20 after the second");
+    enable_case(-3000, 503, "set 3000 after the second");
+    if (pulses_checked != 2) fail($sformatf("%0d pulses checked, expected 2", pulses_checked));
+    if (pulses_requested != 2) fail($sformatf("%0d pulses requested, expected 2", pulses_requested));
+  endtask
+
   // events are tagged a little behind the live count, as the crossing does
   task automatic test_events();
     longint tags[$];
@@ -678,6 +714,7 @@ module tb_time #(
       "epochs": test_epochs();
       "break": test_break();
       "pps": test_pps();
+      "pps_enable": test_pps_enable();
       "events": test_events();
       "snapshot": test_snapshot();
       default: fail($sformatf("unknown test %s", test));

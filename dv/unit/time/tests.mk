@@ -73,3 +73,15 @@ time_break_l1_verilator_TOP := tb_time_l1
 time_break_l1_verilator_ARGS := +test=break
 time_break_l1_verilator_SEED := 12
 time_break_l1_verilator_SIM := verilator
+
+TESTS += time_pps_enable
+time_pps_enable_FILES := dv/unit/time/files.f
+time_pps_enable_TOP := tb_time
+time_pps_enable_ARGS := +test=pps_enable
+time_pps_enable_SEED := 13
+
+TESTS += time_pps_enable_l1
+time_pps_enable_l1_FILES := dv/unit/time/files.f
+time_pps_enable_l1_TOP := tb_time_l1
+time_pps_enable_l1_ARGS := +test=pps_enable
+time_pps_enable_l1_SEED := 14
