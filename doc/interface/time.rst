@@ -124,6 +124,9 @@ The rules for pulses are:
 A pulse is reported in ``PPS_*`` when the fe side has fired it, with its
 second, count, residual ``T(N_pps) - K`` (in samples with 32 fraction bits),
 the seconds skipped and the late flag, and the ``PPS`` interrupt pulses.
+The report registers are not reset, so they hold no defined value until the
+first report after a reset, and software reads them only after a ``PPS``
+interrupt.
 ``PPS_EN`` gates the pulses. With it clear no pulse is handed to the fe side,
 so none is fired or reported and the ``PPS`` interrupt stays quiet, but
 seconds are still tracked. The first pulse after ``PPS_EN`` is set again is
