@@ -248,7 +248,29 @@ changed the design or its specification.
        new one and clears its pointer while the read side runs, so a word
        written between the resets is delivered.
      - major
-     - Not fixed. A four-phase handshake failed the proof, because each side's
-       reset also resets what the other side answers with (known issues).
-     - ``lib_fifo_async_reset_burst`` and the ``reset`` proof of the
-       dual-clock FIFO, both listed as known failures.
+     - A side in reset keeps its request up until a ping bit has made five
+       round trips through the other domain. Request and ping cross through
+       synchronizers without reset, so no reset can erase or fake an answer
+       that is on its way. Both sides leave the hold within 28 cycles of the
+       slower clock after the later release.
+     - The ``reset``, ``flush`` and ``settle`` proofs of the dual-clock FIFO
+       (unbounded), ``lib_fifo_async_reset_burst``,
+       ``lib_fifo_async_reset_pairs*``, ``lib_fifo_async_x_start*``, the
+       checker's hold bound and stale-word assertions, and
+       ``top_fe_reset_burst_*`` at the top level.
+   * - A second that the PPS look-ahead found while ``PPS_EN`` was clear was
+       used up, so setting ``PPS_EN`` up to 4,080 counts before that second
+       fired nothing for it, against the time specification.
+     - major
+     - The found second is kept pending and handed to the fe side when
+       ``PPS_EN`` is set while the registered live count is still short of it.
+       It is dropped when the count is reached, by a newer second, a set or a
+       restart.
+     - ``top_pps_enable_window_*``, ``top_pps_disable_*``,
+       ``time_pps_enable*`` and the checker's ``pps_pending_in_time``.
+   * - The RAM wrappers read past the end of arrays whose depth is not a power
+       of two, so a netlist and its RTL differed on those addresses.
+     - minor
+     - A flop read past the last word gives zeros, and the tile row select has
+       a zero slot for every value of its field.
+     - ``lib_ram`` (one read in eight past the last word), ``ram_tiles``.
