@@ -189,6 +189,29 @@ Every test runs in both builds on a fixed seed. The names below are the
        after its sample.
      - The pin rises late, the report is flagged late and ``PPS_LATE`` is
        cleared by W1C.
+   * - ``top_pps_disable``
+     - ``PPS_EN`` cleared long before a second, 24 counts before and 100 counts
+       after the point 4,080 counts ahead where the look-ahead finds it, and 10
+       counts before the pulse; cleared and set again after the handover; set
+       again 200 counts after a second; a forward step over two seconds after
+       one passed with ``PPS_EN`` clear.
+     - Pin, reports, PPS registers and PPS interrupt against the model: no
+       pulse handed over while ``PPS_EN`` is clear, a handed-over pulse still
+       fires, and the step reports one second skipped.
+   * - ``top_pps_enable_window``
+     - ``PPS_EN`` set again 3,980, 2,000 and 200 counts before a second that
+       the look-ahead found while it was clear.
+     - The second fires on its count and is reported.
+   * - ``top_fe_reset_burst``
+     - 24 bursts of ``fe_rst_n`` and ``rst_n`` pulses a few cycles apart, in
+       both orders, one cycle and longer, each inside the other's hold, some
+       with ``clk`` below ``fe_clk``, while capture runs and the statistics
+       windows count.
+     - No filled or missing sample reaches the core after a burst, the
+       crossing runs again with ``FE_COUNT`` following the band port, time
+       invalid and the pending change dropped, ``BREAK`` as the reset order
+       gives, core registers cleared only by a core reset, and every
+       statistics window equal to the model.
    * - ``top_events``
      - Pulses on ``event_in`` at random phases of ``fe_clk``, 2 to 12 edges
        high and 2 to 400 low, bursts that fill the tag FIFO, events while
@@ -222,6 +245,8 @@ Every test runs in both builds on a fixed seed. The names below are the
      - A FIFO overflow during tracking (a corner case of the requirements):
        the window's missing count equals the gap, ``FE_GAP`` and
        ``FE_DROPPED`` move together, and the records still match the model.
+       A window that spans a cascaded overflow is compared word for word, the
+       model placing the filled counts in one or two runs.
 
 The search and handover tests run in one build each, because their cost is in
 the search itself. The model command ``search`` writes the scenario, the
