@@ -16,6 +16,28 @@ equiv:
 	      <(grep -v 'generated-by\|sha256' $(SYN_OUT)/units/$$unit/netlist.v); then \
 	    echo "$$unit: the new netlist differs from the one laid out"; failed=1; continue; \
 	  fi; \
-	  tools/equiv.sh $$unit $(EQ_OUT)/syn/units/$$unit $(PNR_OUT)/$$unit $(EQ_OUT)/$$unit \
+	  tools/equiv.sh $$unit $(EQ_OUT)/syn/units/$$unit \
+	    $(PNR_OUT)/$$unit/results/asap7/$$unit/base/6_final.v $(EQ_OUT)/$$unit \
 	    "$(SYN_LIBS)" "$(SYN_MACRO_LIBS)" $(EQ_BUDGET) || failed=1; \
+	done; exit $$failed
+
+# Equivalence of the synthesized unit netlists. Each unit is synthesized with
+# its stages into $(EQ_OUT)/syn first, unless EQ_RESYNTH is 0.
+EQ_RESYNTH ?= 1
+
+.PHONY: equiv-synth
+
+equiv-synth: EQ_UNITS = $(SYN_UNITS)
+equiv-synth:
+	@mkdir -p $(EQ_OUT)/synth; rm -f $(EQ_OUT)/synth/summary.txt; failed=0; \
+	for unit in $(EQ_UNITS); do \
+	  if [ "$(EQ_RESYNTH)" != 0 ]; then \
+	    $(MAKE) --no-print-directory synth-units SYN_UNITS=$$unit SYN_STAGES=1 \
+	      SYN_OUT=$(EQ_OUT)/syn > /dev/null || { echo "$$unit: synthesis failed" \
+	      | tee -a $(EQ_OUT)/synth/summary.txt; failed=1; continue; }; \
+	  fi; \
+	  tools/equiv.sh $$unit $(EQ_OUT)/syn/units/$$unit $(EQ_OUT)/syn/units/$$unit/netlist.v \
+	    $(EQ_OUT)/synth/$$unit "$(SYN_LIBS)" "$(SYN_MACRO_LIBS)" $(EQ_BUDGET) \
+	    | tee -a $(EQ_OUT)/synth/summary.txt; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] || failed=1; \
 	done; exit $$failed

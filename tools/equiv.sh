@@ -1,19 +1,18 @@
 #!/bin/bash
-# eqcheck of one routed unit netlist against its RTL
-# Usage: tools/equiv.sh UNIT SYN_DIR PNR_DIR OUT_DIR "CELL_LIBS" "MACRO_LIBS" BUDGET_S
-# SYN_DIR holds the unit's synthesis run with its stages, PNR_DIR its layout.
+# eqcheck of one unit netlist, routed or synthesized, against its RTL
+# Usage: tools/equiv.sh UNIT SYN_DIR NETLIST OUT_DIR "CELL_LIBS" "MACRO_LIBS" BUDGET_S
+# SYN_DIR holds the unit's synthesis run with its stages.
 set -u
 unit=$1
 syn=$(realpath "$2")
-pnr=$(realpath "$3")
+netlist=$3
 out=$4
 cell_libs=$5
 macro_libs=$6
 budget=$7
 root=$(pwd -P)
 
-routed=$pnr/results/asap7/$unit/base/6_final.v
-for need in "$syn/netlist.v" "$syn/stages" "$routed"; do
+for need in "$syn/netlist.v" "$syn/stages" "$netlist"; do
   if [ ! -e "$need" ]; then
     echo "$unit: $need is missing"
     exit 1
@@ -22,10 +21,11 @@ done
 
 # eqcheck refuses links and inputs in its own folder, so the inputs go one
 # folder below a real one
+netlist=$(realpath "$netlist")
 rm -rf "$out" && mkdir -p "$out/in"
 out=$(realpath "$out")
 cd "$out" || exit 1
-cp "$routed" in/net.v
+cp "$netlist" in/net.v
 cp -r "$syn/stages" in/st
 
 lib_options=()
