@@ -7,6 +7,7 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/layout.mk
 include tools/equiv.mk
+include tools/netlist.mk
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/tb/tests.mk)
 
 PYTHON     ?= python3

@@ -1,0 +1,3 @@
++incdir+../../rtl
+tb_reset_x.sv
+../macros/cpg_macro_bind_reset_x.sv
