@@ -3,6 +3,8 @@
 EQ_OUT    ?= build/eq
 EQ_UNITS  ?= $(PNR_UNITS)
 EQ_BUDGET ?= 1800
+# dont_care lets an x of the RTL take any value in the netlist
+EQ_GOLDEN_X ?= free
 
 .PHONY: equiv
 
@@ -18,7 +20,7 @@ equiv:
 	  fi; \
 	  tools/equiv.sh $$unit $(EQ_OUT)/syn/units/$$unit \
 	    $(PNR_OUT)/$$unit/results/asap7/$$unit/base/6_final.v $(EQ_OUT)/$$unit \
-	    "$(SYN_LIBS)" "$(SYN_MACRO_LIBS)" $(EQ_BUDGET) || failed=1; \
+	    "$(SYN_LIBS)" "$(SYN_MACRO_LIBS)" $(EQ_BUDGET) $(EQ_GOLDEN_X) || failed=1; \
 	done; exit $$failed
 
 # Equivalence of the synthesized unit netlists. Each unit is synthesized with
@@ -29,15 +31,15 @@ EQ_RESYNTH ?= 1
 
 equiv-synth: EQ_UNITS = $(SYN_UNITS)
 equiv-synth:
-	@mkdir -p $(EQ_OUT)/synth; rm -f $(EQ_OUT)/synth/summary.txt; failed=0; \
+	@mkdir -p $(EQ_OUT)/synth/$(EQ_GOLDEN_X); rm -f $(EQ_OUT)/synth/$(EQ_GOLDEN_X)/summary.txt; failed=0; \
 	for unit in $(EQ_UNITS); do \
 	  if [ "$(EQ_RESYNTH)" != 0 ]; then \
 	    $(MAKE) --no-print-directory synth-units SYN_UNITS=$$unit SYN_STAGES=1 \
 	      SYN_OUT=$(EQ_OUT)/syn > /dev/null || { echo "$$unit: synthesis failed" \
-	      | tee -a $(EQ_OUT)/synth/summary.txt; failed=1; continue; }; \
+	      | tee -a $(EQ_OUT)/synth/$(EQ_GOLDEN_X)/summary.txt; failed=1; continue; }; \
 	  fi; \
 	  tools/equiv.sh $$unit $(EQ_OUT)/syn/units/$$unit $(EQ_OUT)/syn/units/$$unit/netlist.v \
-	    $(EQ_OUT)/synth/$$unit "$(SYN_LIBS)" "$(SYN_MACRO_LIBS)" $(EQ_BUDGET) \
-	    | tee -a $(EQ_OUT)/synth/summary.txt; \
+	    $(EQ_OUT)/synth/$(EQ_GOLDEN_X)/$$unit "$(SYN_LIBS)" "$(SYN_MACRO_LIBS)" $(EQ_BUDGET) $(EQ_GOLDEN_X) \
+	    | tee -a $(EQ_OUT)/synth/$(EQ_GOLDEN_X)/summary.txt; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || failed=1; \
 	done; exit $$failed

@@ -1,7 +1,8 @@
 #!/bin/bash
 # eqcheck of one unit netlist, routed or synthesized, against its RTL
-# Usage: tools/equiv.sh UNIT SYN_DIR NETLIST OUT_DIR "CELL_LIBS" "MACRO_LIBS" BUDGET_S
-# SYN_DIR holds the unit's synthesis run with its stages.
+# Usage: tools/equiv.sh UNIT SYN_DIR NETLIST OUT_DIR "CELL_LIBS" "MACRO_LIBS" BUDGET_S [GOLDEN_X]
+# SYN_DIR holds the unit's synthesis run with its stages. GOLDEN_X is free
+# (the default) or dont_care.
 set -u
 unit=$1
 syn=$(realpath "$2")
@@ -10,6 +11,7 @@ out=$4
 cell_libs=$5
 macro_libs=$6
 budget=$7
+golden_x=${8:-free}
 root=$(pwd -P)
 
 for need in "$syn/netlist.v" "$syn/stages" "$netlist"; do
@@ -50,7 +52,7 @@ fi
   echo "verilog_design2_top: '$unit'"
   echo "liberty_files: [$(IFS=,; echo "${lib_list[*]}")]"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: [$clocks]"
   echo "control_rule: off"
