@@ -1,6 +1,4 @@
-# Simulation (Poppy) of the netlists of make synth with the platform's cell
-# models and the RAM macro models. The netlists start from x, and -nospecify
-# leaves the cells without delays or timing checks.
+# Poppy runs of the netlists of make synth, from x and without delays
 
 NETLIST_OUT         ?= build/netlist
 NETLIST_JOBS        ?= 2
@@ -10,7 +8,7 @@ NETLIST_CELL_DIR     = $(SYN_PLATFORM)/verilog/stdcell
 NETLIST_CELL_MODELS  = $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v) $(NETLIST_CELL_DIR)/empty.v
 NETLIST_TOPS        ?= cpg_top_l1 cpg_top_l1l5
 
-# Plusargs and seed of each test, by testbench
+# Plusargs of each testbench
 NETLIST_TOP_ARGS     = +test=smoke +reset_sync_edges=2
 NETLIST_RESET_X_ARGS =
 
@@ -24,7 +22,7 @@ fi; \
 for model in $(NETLIST_CELL_MODELS); do \
   [ -f $$model ] || { echo "$(1): cell model $$model is missing (FLOW_HOME)"; exit 1; }; \
 done; \
-[ -n "$(filter %RVT_TT_201020.v,$(NETLIST_CELL_MODELS))" ] || { \
+[ -n "$(wildcard $(NETLIST_CELL_DIR)/*RVT*.v)" ] || { \
   echo "$(1): no cell models in $(NETLIST_CELL_DIR)"; exit 1; }; \
 mkdir -p $(NETLIST_OUT)/$(1); \
 { $(if $(filter cpg_top_l1l5,$(1)),echo +define+CPG_L1L5;) \
