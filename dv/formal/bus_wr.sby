@@ -1,5 +1,13 @@
-# The burst shape closes by PDR. Data lengths and the commit rule do not close
-# by PDR or induction within the budget, so they are bounded.
+# bursts: at most four bursts open and none across 4 KB, unbounded (PDR).
+# data: each W burst has the length of its AW burst and the beats of one
+# client, for records of up to 40 beats. Unbounded, by k-induction at depth 6
+# with invariants that tie the harness queues to the order queue, the write
+# buffer and the response tracker.
+# commit: a record commits once, after the responses of all its beats, with
+# the error of any of them. Records of 1 to 4 beats, bounded at depth 14,
+# which does not cover every interleaving of the two clients.
+# Data values other than the client tag in bit 0 and the address arithmetic
+# past the 4 KB check are left out.
 [tasks]
 bursts
 data data_group
@@ -7,14 +15,14 @@ commit commit_group
 
 [options]
 bursts: mode prove
-data: mode bmc
-data: depth 14
+data: mode prove
+data: depth 6
 commit: mode bmc
 commit: depth 14
 
 [engines]
 bursts: abc pdr
-data: abc bmc3
+data: smtbmc yices
 commit: abc bmc3
 
 [script]

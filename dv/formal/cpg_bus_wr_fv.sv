@@ -33,6 +33,7 @@ module cpg_bus_wr_fv #(
   localparam BW = `CPG_WR_BEATS_W;
   localparam DW = `CPG_AXI_DATA_W;
   localparam QD = 8;
+  localparam ORDER_W = 5;
 
   wire [              NC-1:0] wr_req_ready;
   wire [              NC-1:0] wr_req_accept;
@@ -227,6 +228,67 @@ module cpg_bus_wr_fv #(
         if (b_resp[1]) rec_error_reg[b_head[4]] <= 1'b1;
       end
       if (commit_take) rec_open_reg[commit_client] <= 1'b0;
+    end
+  end
+
+  // The queue of bursts on AW is, in order, the bursts whose last beat waits
+  // in the write buffer and then the order queue, less a burst loaded in the
+  // previous cycle and not yet seen on AW. These invariants make the data
+  // proof close by induction.
+  wire [     2:0] order_count = u_dut.u_order.count_reg;
+  wire [     1:0] order_rd = u_dut.u_order.rd_ptr_reg;
+  wire [     1:0] order_wr = u_dut.u_order.wr_ptr_reg;
+  wire [     1:0] wbuf_count = u_dut.u_wbuf.count_reg;
+  wire            wbuf_rd = u_dut.u_wbuf.rd_ptr_reg;
+  wire            wbuf_wr = u_dut.u_wbuf.wr_ptr_reg;
+  wire [    DW:0] wbuf_older = u_dut.u_wbuf.mem_reg[wbuf_rd];
+  wire [    DW:0] wbuf_newer = u_dut.u_wbuf.mem_reg[!wbuf_rd];
+  wire            older_last = wbuf_count != 0 && wbuf_older[DW];
+  wire            newer_last = wbuf_count == 2 && wbuf_newer[DW];
+  wire [     2:0] ends_buffered = {2'd0, older_last} + {2'd0, newer_last};
+  wire [     1:0] open_buffered = newer_last ? 2'd0 : (wbuf_count == 2 && !older_last) ? 2'd2 :
+      (wbuf_count == 2 || (wbuf_count == 1 && !older_last)) ? 2'd1 : 2'd0;
+  wire            newest_client = (wbuf_count == 2) ? wbuf_newer[0] : wbuf_older[0];
+  wire [ORDER_W-1:0] order_head = u_dut.u_order.mem_reg[order_rd];
+  wire [     2:0] track_count = u_dut.u_track.count_reg;
+  wire [     1:0] track_rd = u_dut.u_track.rd_ptr_reg;
+  wire [     1:0] track_wr = u_dut.u_track.wr_ptr_reg;
+  wire [     2:0] order_seen = order_count - {2'd0, aw_new};
+  integer j;
+
+  always @(posedge clk) begin
+    if (rst_n && CHECK_DATA) begin
+      assert (order_count <= 3'd4 && order_wr == order_rd + order_count[1:0]);
+      assert (wbuf_count <= 2'd2 && wbuf_wr == (wbuf_rd ^ wbuf_count[0]));
+      assert (len_wr_reg == len_rd_reg + len_level_reg[2:0]);
+      if (aw_hold_reg) assert (aw_valid);
+      assert (track_count <= 3'd4 && track_wr == track_rd + track_count[1:0]);
+      assert (done_level_reg <= 4'd4 && aw_open_reg <= 4'd4);
+      assert ({2'b0, track_count} ==
+          {2'b0, order_count} + {2'b0, ends_buffered} + {1'b0, done_level_reg});
+      assert ({2'b0, track_count} == {1'b0, aw_open_reg} + {4'd0, aw_valid});
+      assert (len_level_reg + {3'd0, aw_new} == {1'd0, ends_buffered} + {1'd0, order_count});
+      for (j = 0; j < 4; j = j + 1) begin
+        if (j < order_seen) begin
+          assert (len_q_reg[len_rd_reg+ends_buffered+j[2:0]] ==
+              u_dut.u_order.mem_reg[order_rd+j[1:0]][3:0]);
+        end
+      end
+      if (order_count == 0) assert (u_dut.w_count_reg == 0);
+      else assert (u_dut.w_count_reg <= order_head[3:0]);
+      assert ({1'b0, u_dut.w_count_reg} ==
+          (ends_buffered == 0 ? {1'b0, beat_reg} : 5'd0) + {3'd0, open_buffered});
+      if (len_level_reg == 0) assert (wbuf_count == 0 && beat_reg == 0);
+      else assert (beat_reg <= head_len);
+      if (older_last) assert (beat_reg == head_len);
+      if (wbuf_count == 2 && !older_last && newer_last) assert ({1'b0, beat_reg} + 5'd1 == {1'b0, head_len});
+      if (older_last && newer_last) assert (len_q_reg[len_rd_reg+3'd1] == 4'd0);
+
+      // the client tag of buffered beats
+      if (beat_reg != 0 && wbuf_count != 0) assert (wbuf_older[0] == burst_client_reg);
+      if (wbuf_count == 2 && !older_last) assert (wbuf_newer[0] == wbuf_older[0]);
+      if (open_buffered != 0) assert (newest_client == order_head[ORDER_W-1]);
+      if (beat_reg != 0 && ends_buffered == 0) assert (burst_client_reg == order_head[ORDER_W-1]);
     end
   end
 
