@@ -559,3 +559,443 @@ bind cpg_bus_wr cpg_bus_wr_chk u_cpg_bus_wr_chk (
     .b_valid      (b_valid),
     .b_resp       (b_resp)
 );
+
+// DMA reader: each burst continues its request at the next address of the
+// current part, each beat reaches the client of its burst one cycle later
+// with its data, and a request commits once, after its last beat, in the
+// order the requests finished, with its count and its first error.
+module cpg_bus_rd_chk (
+    input                                           clk,
+    input                                           rst_n,
+    input [                `CPG_NUM_RD_CLIENTS-1:0] rd_req_ready,
+    input [    `CPG_NUM_RD_CLIENTS*`CPG_RING_W-1:0] rd_req_ring,
+    input [                `CPG_NUM_RD_CLIENTS-1:0] rd_data_valid,
+    input [                    `CPG_AXI_DATA_W-1:0] rd_data_beat,
+    input [                `CPG_NUM_RD_CLIENTS-1:0] rd_data_last,
+    input                                           op_valid,
+    input                                           op_ready,
+    input                                           op_commit,
+    input [                        `CPG_RING_W-1:0] op_ring,
+    input [                    `CPG_RD_COUNT_W-1:0] op_count,
+    input [                                    1:0] op_resp,
+    input                                           res_valid,
+    input [                        `CPG_TRES_W-1:0] res_status,
+    input [                    `CPG_RD_COUNT_W-1:0] res_count,
+    input [                   `CPG_BEAT_ADDR_W-1:0] res_addr,
+    input [                   `CPG_BEAT_ADDR_W-1:0] res_base,
+    input [                                    5:0] res_first_beats,
+    input [                                    5:0] res_second_beats,
+    input                                           ar_valid,
+    input                                           ar_ready,
+    input [                   `CPG_BEAT_ADDR_W-1:0] ar_beat_addr,
+    input [                                    3:0] ar_len,
+    input                                           r_valid,
+    input [                    `CPG_AXI_DATA_W-1:0] r_data,
+    input [                                    1:0] r_resp,
+    input                                           r_last
+);
+
+  localparam NC = `CPG_NUM_RD_CLIENTS;
+  localparam RW = `CPG_RING_W;
+  localparam NW = `CPG_RD_COUNT_W;
+  localparam AW = `CPG_BEAT_ADDR_W;
+  localparam DW = `CPG_AXI_DATA_W;
+
+  // lookups answered TAKEN, matched to their client by the ready that follows
+  logic          lookup_open;
+  logic          taken;
+  logic [NW-1:0] taken_count;
+  logic [AW-1:0] taken_addr;
+  logic [AW-1:0] taken_base;
+  logic [   5:0] taken_first;
+  logic [   5:0] taken_second;
+
+  // requests still to be cut into bursts, the head one first
+  int            req_client [$];
+  logic [RW-1:0] req_ring   [$];
+  logic [NW-1:0] req_count  [$];
+  logic [AW-1:0] req_addr   [$];
+  int            req_part   [$];
+  int            req_second [$];
+  logic [AW-1:0] req_base   [$];
+
+  // bursts accepted by memory, and finished requests waiting for their commit
+  int            burst_client [$];
+  logic          burst_end    [$];
+  logic [RW-1:0] done_ring    [$];
+  logic [NW-1:0] done_count   [$];
+  logic [   1:0] done_resp    [$];
+
+  // per client: ring and count of the request in flight, and its first error
+  logic [RW-1:0] fly_ring   [NC];
+  logic [NW-1:0] fly_count  [NC];
+  logic [   1:0] fly_resp   [NC];
+
+  // the beat each client must see in the next cycle
+  logic          beat_valid;
+  int            beat_client;
+  logic          beat_last;
+  logic [DW-1:0] beat_data;
+  int            head;
+
+  logic          burst_ok;
+  logic          commit_ok;
+
+  always_comb begin
+    burst_ok = 1'b0;
+    if (req_addr.size() > 0) begin
+      burst_ok = ar_beat_addr == req_addr[0] && int'(ar_len) + 1 <= req_part[0];
+    end
+    commit_ok = 1'b0;
+    if (done_ring.size() > 0) begin
+      commit_ok = op_ring == done_ring[0] && op_count == done_count[0] && op_resp == done_resp[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_open = 1'b0;
+      taken       = 1'b0;
+      beat_valid  = 1'b0;
+      req_client.delete();
+      req_ring.delete();
+      req_count.delete();
+      req_addr.delete();
+      req_part.delete();
+      req_second.delete();
+      req_base.delete();
+      burst_client.delete();
+      burst_end.delete();
+      done_ring.delete();
+      done_count.delete();
+      done_resp.delete();
+    end else begin
+      // a taken request joins the queue in its ready cycle
+      if (taken) begin
+        for (int c = 0; c < NC; c++) begin
+          if (rd_req_ready[c]) begin
+            req_client.push_back(c);
+            req_ring.push_back(rd_req_ring[c*RW+:RW]);
+            req_count.push_back(taken_count);
+            req_addr.push_back(taken_addr);
+            req_part.push_back(int'(taken_first));
+            req_second.push_back(int'(taken_second));
+            req_base.push_back(taken_base);
+            fly_ring[c]  = rd_req_ring[c*RW+:RW];
+            fly_count[c] = taken_count;
+            fly_resp[c]  = `CPG_AXI_RESP_OKAY;
+          end
+        end
+      end
+      taken = 1'b0;
+      if (res_valid && lookup_open && res_status == `CPG_TRES_TAKEN) begin
+        taken        = 1'b1;
+        taken_count  = res_count;
+        taken_addr   = res_addr;
+        taken_base   = res_base;
+        taken_first  = res_first_beats;
+        taken_second = res_second_beats;
+      end
+      if (res_valid) lookup_open = 1'b0;
+      if (op_valid && op_ready && !op_commit) lookup_open = 1'b1;
+
+      // a burst takes the next beats of the head request
+      if (ar_valid && ar_ready && burst_ok) begin
+        burst_client.push_back(req_client[0]);
+        req_part[0] = req_part[0] - int'(ar_len) - 1;
+        req_addr[0] = req_addr[0] + AW'(ar_len) + 1'b1;
+        if (req_part[0] == 0) begin
+          req_part[0]   = req_second[0];
+          req_second[0] = 0;
+          req_addr[0]   = req_base[0];
+        end
+        burst_end.push_back(req_part[0] == 0);
+        if (req_part[0] == 0) begin
+          void'(req_client.pop_front());
+          void'(req_ring.pop_front());
+          void'(req_count.pop_front());
+          void'(req_addr.pop_front());
+          void'(req_part.pop_front());
+          void'(req_second.pop_front());
+          void'(req_base.pop_front());
+        end
+      end
+
+      // beats in burst order, one cycle to the client
+      beat_valid = 1'b0;
+      if (r_valid && burst_client.size() > 0) begin
+        head        = burst_client[0];
+        beat_valid  = 1'b1;
+        beat_client = head;
+        beat_last   = r_last && burst_end[0];
+        beat_data   = r_data;
+        if (r_resp[1] && !fly_resp[head][1]) fly_resp[head] = r_resp;
+        if (r_last) begin
+          if (burst_end[0]) begin
+            done_ring.push_back(fly_ring[head]);
+            done_count.push_back(fly_count[head]);
+            done_resp.push_back(fly_resp[head]);
+          end
+          void'(burst_client.pop_front());
+          void'(burst_end.pop_front());
+        end
+      end
+
+      if (op_valid && op_ready && op_commit && done_ring.size() > 0) begin
+        void'(done_ring.pop_front());
+        void'(done_count.pop_front());
+        void'(done_resp.pop_front());
+      end
+    end
+  end
+
+  rd_burst_continues :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready |-> burst_ok)
+  else $error("read burst at %h, %0d beats, not the next part of a request", ar_beat_addr, ar_len + 1);
+
+  rd_beat_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_data_valid == (beat_valid ? NC'(1) << beat_client : NC'(0)))
+  else $error("read beat to clients %b, expected %0d", rd_data_valid, beat_client);
+
+  rd_beat_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> rd_data_beat == beat_data &&
+      rd_data_last == (beat_last ? NC'(1) << beat_client : NC'(0)))
+  else $error("read beat to client %0d with wrong data or last flag", beat_client);
+
+  rd_commit_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid && op_ready && op_commit |-> commit_ok)
+  else $error("read commit of ring %h out of order, early, or with a wrong count or error", op_ring);
+
+endmodule
+
+bind cpg_bus_rd cpg_bus_rd_chk u_cpg_bus_rd_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rd_req_ready    (rd_req_ready),
+    .rd_req_ring     (rd_req_ring),
+    .rd_data_valid   (rd_data_valid),
+    .rd_data_beat    (rd_data_beat),
+    .rd_data_last    (rd_data_last),
+    .op_valid        (op_valid),
+    .op_ready        (op_ready),
+    .op_commit       (op_commit),
+    .op_ring         (op_ring),
+    .op_count        (op_count),
+    .op_resp         (op_resp),
+    .res_valid       (res_valid),
+    .res_status      (res_status),
+    .res_count       (res_count),
+    .res_addr        (res_addr),
+    .res_base        (res_base),
+    .res_first_beats (res_first_beats),
+    .res_second_beats(res_second_beats),
+    .ar_valid        (ar_valid),
+    .ar_ready        (ar_ready),
+    .ar_beat_addr    (ar_beat_addr),
+    .ar_len          (ar_len),
+    .r_valid         (r_valid),
+    .r_data          (r_data),
+    .r_resp          (r_resp),
+    .r_last          (r_last)
+);
+
+// Ring table: every write of an entry after the sweep comes from an operation
+// on that ring. A commit moves the hardware pointer by its count, wrapping at
+// the size, or on an error stops the ring and keeps both pointers. A lookup
+// reserves only an enabled ring that is neither busy nor stopped, and only
+// through that write, so a stopped ring takes nothing more.
+module cpg_bus_ring_chk #(
+    parameter L5_EN = 0
+) (
+    input                       clk,
+    input                       rst_n,
+    input                       sweep,
+    input                       write_stage,
+    input                       ram_en,
+    input                       ram_we,
+    input [                6:0] ram_addr,
+    input [    `CPG_RWORD_W-1:0] ram_wdata,
+    input                       reg_op_valid,
+    input                       reg_op_ready,
+    input                       reg_op_write,
+    input [    `CPG_RING_W-1:0] reg_op_ring,
+    input [    `CPG_RREG_W-1:0] reg_op_offset,
+    input                       rd_op_valid,
+    input                       rd_op_ready,
+    input                       rd_op_commit,
+    input [    `CPG_RING_W-1:0] rd_op_ring,
+    input [`CPG_RD_COUNT_W-1:0] rd_op_count,
+    input [                1:0] rd_op_resp,
+    input                       wr_op_valid,
+    input                       wr_op_ready,
+    input                       wr_op_commit,
+    input [    `CPG_RING_W-1:0] wr_op_ring,
+    input [                1:0] wr_op_resp,
+    input                       rd_res_valid,
+    input [    `CPG_TRES_W-1:0] rd_res_status,
+    input                       wr_res_valid,
+    input [    `CPG_TRES_W-1:0] wr_res_status,
+    input                       ring_stop_valid,
+    input [    `CPG_RING_W-1:0] ring_event_id
+);
+
+  localparam NT = L5_EN ? 38 : 26;
+  localparam PW = `CPG_RING_PTR_W;
+  localparam WW = `CPG_RWORD_W;
+
+  function automatic int row(input logic [`CPG_RING_W-1:0] id);
+    if (id[7]) row = 2 * NT + int'(id[1:0]);
+    else if (id[6]) row = NT + int'(id[5:0]);
+    else row = int'(id[5:0]);
+  endfunction
+
+  function automatic logic input_ring(input logic [`CPG_RING_W-1:0] id);
+    input_ring = !id[7] && id[5:0] < NT;
+  endfunction
+
+  // table contents as written, and the operation in flight
+  logic [         WW-1:0] shadow    [128];
+  logic [            2:0] op_code;
+  logic [`CPG_RING_W-1:0] op_ring;
+  logic [            2:0] op_offset;
+  logic [            4:0] op_count;
+  logic [            1:0] op_resp;
+  logic                   stop_due;
+  logic [            2:0] res_code;
+  logic                   res_wrote;
+
+  // expected entry after a write of the operation in flight
+  logic [WW-1:0] old_word;
+  logic [WW-1:0] expect_word;
+  logic          write_ok;
+  logic          commit;
+  logic          lookup;
+
+  always_comb begin
+    logic [PW:0] sum;
+    sum         = '0;
+    old_word    = shadow[ram_addr];
+    expect_word = old_word;
+    commit      = op_code == `CPG_TOP_RD_COMMIT || op_code == `CPG_TOP_WR_COMMIT;
+    lookup      = op_code == `CPG_TOP_RD_LOOKUP || op_code == `CPG_TOP_WR_LOOKUP;
+    write_ok    = int'(ram_addr) == row(op_ring) && op_code != `CPG_TOP_REG_READ;
+    if (commit) begin
+      expect_word[`CPG_RWORD_BUSY] = 1'b0;
+      if (op_resp[1]) begin
+        expect_word[`CPG_RWORD_ENABLE]  = 1'b0;
+        expect_word[`CPG_RWORD_STOPPED] = 1'b1;
+        expect_word[`CPG_RWORD_RESP]    = op_resp;
+      end else if (op_code == `CPG_TOP_WR_COMMIT) begin
+        sum = {1'b0, old_word[`CPG_RWORD_TAIL]} + 1'b1;
+        expect_word[`CPG_RWORD_TAIL] = (sum == {1'b0, old_word[`CPG_RWORD_SIZE]}) ? '0 : sum[PW-1:0];
+      end else begin
+        sum = {1'b0, old_word[`CPG_RWORD_HEAD]} + (PW + 1)'(op_count);
+        expect_word[`CPG_RWORD_HEAD] = (sum >= {1'b0, old_word[`CPG_RWORD_SIZE]}) ?
+            sum[PW-1:0] - old_word[`CPG_RWORD_SIZE] : sum[PW-1:0];
+      end
+      write_ok = write_ok && ram_wdata == expect_word;
+    end else if (lookup) begin
+      expect_word[`CPG_RWORD_BUSY] = 1'b1;
+      write_ok = write_ok && ram_wdata == expect_word && old_word[`CPG_RWORD_ENABLE] &&
+          !old_word[`CPG_RWORD_STOPPED] && !old_word[`CPG_RWORD_BUSY];
+    end else begin
+      // register writes keep BUSY and move the hardware pointer only while
+      // the ring is disabled and idle
+      write_ok = write_ok && ram_wdata[`CPG_RWORD_BUSY] == old_word[`CPG_RWORD_BUSY];
+      if (input_ring(op_ring) ? ram_wdata[`CPG_RWORD_HEAD] != old_word[`CPG_RWORD_HEAD] :
+          ram_wdata[`CPG_RWORD_TAIL] != old_word[`CPG_RWORD_TAIL]) begin
+        write_ok = write_ok && !old_word[`CPG_RWORD_ENABLE] && !old_word[`CPG_RWORD_BUSY];
+      end
+    end
+    if (ram_wdata[`CPG_RWORD_SIZE] == 0) begin
+      write_ok = write_ok && ram_wdata[`CPG_RWORD_HEAD] == 0 && ram_wdata[`CPG_RWORD_TAIL] == 0;
+    end else begin
+      write_ok = write_ok && ram_wdata[`CPG_RWORD_HEAD] < ram_wdata[`CPG_RWORD_SIZE] &&
+          ram_wdata[`CPG_RWORD_TAIL] < ram_wdata[`CPG_RWORD_SIZE];
+    end
+  end
+
+  wire table_write = ram_en && ram_we && !sweep;
+
+  always @(posedge clk) begin
+    if (ram_en && ram_we) shadow[ram_addr] <= ram_wdata;
+    if (!rst_n) begin
+      stop_due <= 1'b0;
+    end else begin
+      stop_due <= table_write && commit && op_resp[1];
+      if (write_stage) begin
+        res_code  <= op_code;
+        res_wrote <= table_write;
+      end
+      if (reg_op_valid && reg_op_ready) begin
+        op_code  <= reg_op_write ? `CPG_TOP_REG_WRITE : `CPG_TOP_REG_READ;
+        op_ring  <= reg_op_ring;
+        op_offset <= reg_op_offset;
+      end
+      if (rd_op_valid && rd_op_ready) begin
+        op_code  <= rd_op_commit ? `CPG_TOP_RD_COMMIT : `CPG_TOP_RD_LOOKUP;
+        op_ring  <= rd_op_ring;
+        op_count <= rd_op_count;
+        op_resp  <= rd_op_resp;
+      end
+      if (wr_op_valid && wr_op_ready) begin
+        op_code  <= wr_op_commit ? `CPG_TOP_WR_COMMIT : `CPG_TOP_WR_LOOKUP;
+        op_ring  <= wr_op_ring;
+        op_resp  <= wr_op_resp;
+      end
+    end
+  end
+
+  ring_write_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write |-> write_ok)
+  else $error("ring %h entry written with %h by operation %0d, old %h", op_ring, ram_wdata, op_code, old_word);
+
+  ring_taken_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_res_valid && rd_res_status == `CPG_TRES_TAKEN && res_code == `CPG_TOP_RD_LOOKUP) ||
+      (wr_res_valid && wr_res_status == `CPG_TRES_TAKEN && res_code == `CPG_TOP_WR_LOOKUP)
+      |-> res_wrote)
+  else $error("ring %h taken without reserving its entry", op_ring);
+
+  ring_stop_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_stop_valid == stop_due)
+  else $error("ring stop event %0d for an error commit %0d", ring_stop_valid, stop_due);
+
+endmodule
+
+bind cpg_bus_ring cpg_bus_ring_chk #(
+    .L5_EN(L5_EN)
+) u_cpg_bus_ring_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sweep          (sweep_reg),
+    .write_stage    (stage_reg[4]),
+    .ram_en         (ram_en),
+    .ram_we         (ram_we),
+    .ram_addr       (7'(ram_addr)),
+    .ram_wdata      (ram_wdata),
+    .reg_op_valid   (reg_op_valid),
+    .reg_op_ready   (reg_op_ready),
+    .reg_op_write   (reg_op_write),
+    .reg_op_ring    (reg_op_ring),
+    .reg_op_offset  (reg_op_offset),
+    .rd_op_valid    (rd_op_valid),
+    .rd_op_ready    (rd_op_ready),
+    .rd_op_commit   (rd_op_commit),
+    .rd_op_ring     (rd_op_ring),
+    .rd_op_count    (rd_op_count),
+    .rd_op_resp     (rd_op_resp),
+    .wr_op_valid    (wr_op_valid),
+    .wr_op_ready    (wr_op_ready),
+    .wr_op_commit   (wr_op_commit),
+    .wr_op_ring     (wr_op_ring),
+    .wr_op_resp     (wr_op_resp),
+    .rd_res_valid   (rd_res_valid),
+    .rd_res_status  (rd_res_status),
+    .wr_res_valid   (wr_res_valid),
+    .wr_res_status  (wr_res_status),
+    .ring_stop_valid(ring_stop_valid),
+    .ring_event_id  (ring_event_id)
+);
