@@ -1,14 +1,38 @@
+# bursts: at most four bursts in flight and none across 4 KB, unbounded (PDR).
+# One client chosen by the solver is followed in the other tasks.
+# transfers: every burst belongs to one request and stays within one part of
+# it, each beat reaches the client of its burst one cycle later with its data,
+# the last beat of a request is marked last, and a request commits once, after
+# its last beat, in the order the requests finished, with the count it was
+# given and its first error. Unbounded, by k-induction at depth 2 with
+# invariants that tie the harness queues to the issue queue, the address
+# generator, the tracker and the commit queue.
+# addr: the followed client's bursts start at the next address of the current
+# part (HEAD's entry, then BASE after the ring's end). Bounded at depth 14,
+# because the induction with the 36-bit address invariants did not finish.
+# Left out everywhere: the done pulse and count to the client, refused and
+# zero requests, and the fairness of the lookup arbitration.
 [tasks]
 bursts
+transfers
+addr
 
 [options]
-mode prove
+bursts: mode prove
+transfers: mode prove
+transfers: depth 2
+addr: mode bmc
+addr: depth 14
 
 [engines]
-abc pdr
+bursts: abc pdr
+transfers: smtbmc yices
+addr: abc bmc3
 
 [script]
-read_slang --top cpg_bus_rd_fv -I . cpg_fifo_sync.v cpg_bus_rd.v cpg_bus_rd_fv.sv
+bursts: read_slang --top cpg_bus_rd_fv -I . -G CHECK_DATA=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_rd.v cpg_bus_rd_fv.sv
+transfers: read_slang --top cpg_bus_rd_fv -I . -G CHECK_BURSTS=0 -G CHECK_ADDR=0 cpg_fifo_sync.v cpg_bus_rd.v cpg_bus_rd_fv.sv
+addr: read_slang --top cpg_bus_rd_fv -I . -G CHECK_BURSTS=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_rd.v cpg_bus_rd_fv.sv
 prep -top cpg_bus_rd_fv
 
 [files]
