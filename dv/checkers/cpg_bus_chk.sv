@@ -565,34 +565,34 @@ bind cpg_bus_wr cpg_bus_wr_chk u_cpg_bus_wr_chk (
 // with its data, and a request commits once, after its last beat, in the
 // order the requests finished, with its count and its first error.
 module cpg_bus_rd_chk (
-    input                                           clk,
-    input                                           rst_n,
-    input [                `CPG_NUM_RD_CLIENTS-1:0] rd_req_ready,
-    input [    `CPG_NUM_RD_CLIENTS*`CPG_RING_W-1:0] rd_req_ring,
-    input [                `CPG_NUM_RD_CLIENTS-1:0] rd_data_valid,
-    input [                    `CPG_AXI_DATA_W-1:0] rd_data_beat,
-    input [                `CPG_NUM_RD_CLIENTS-1:0] rd_data_last,
-    input                                           op_valid,
-    input                                           op_ready,
-    input                                           op_commit,
-    input [                        `CPG_RING_W-1:0] op_ring,
-    input [                    `CPG_RD_COUNT_W-1:0] op_count,
-    input [                                    1:0] op_resp,
-    input                                           res_valid,
-    input [                        `CPG_TRES_W-1:0] res_status,
-    input [                    `CPG_RD_COUNT_W-1:0] res_count,
-    input [                   `CPG_BEAT_ADDR_W-1:0] res_addr,
-    input [                   `CPG_BEAT_ADDR_W-1:0] res_base,
-    input [                                    5:0] res_first_beats,
-    input [                                    5:0] res_second_beats,
-    input                                           ar_valid,
-    input                                           ar_ready,
-    input [                   `CPG_BEAT_ADDR_W-1:0] ar_beat_addr,
-    input [                                    3:0] ar_len,
-    input                                           r_valid,
-    input [                    `CPG_AXI_DATA_W-1:0] r_data,
-    input [                                    1:0] r_resp,
-    input                                           r_last
+    input                                       clk,
+    input                                       rst_n,
+    input [            `CPG_NUM_RD_CLIENTS-1:0] rd_req_ready,
+    input [`CPG_NUM_RD_CLIENTS*`CPG_RING_W-1:0] rd_req_ring,
+    input [            `CPG_NUM_RD_CLIENTS-1:0] rd_data_valid,
+    input [                `CPG_AXI_DATA_W-1:0] rd_data_beat,
+    input [            `CPG_NUM_RD_CLIENTS-1:0] rd_data_last,
+    input                                       op_valid,
+    input                                       op_ready,
+    input                                       op_commit,
+    input [                    `CPG_RING_W-1:0] op_ring,
+    input [                `CPG_RD_COUNT_W-1:0] op_count,
+    input [                                1:0] op_resp,
+    input                                       res_valid,
+    input [                    `CPG_TRES_W-1:0] res_status,
+    input [                `CPG_RD_COUNT_W-1:0] res_count,
+    input [               `CPG_BEAT_ADDR_W-1:0] res_addr,
+    input [               `CPG_BEAT_ADDR_W-1:0] res_base,
+    input [                                5:0] res_first_beats,
+    input [                                5:0] res_second_beats,
+    input                                       ar_valid,
+    input                                       ar_ready,
+    input [               `CPG_BEAT_ADDR_W-1:0] ar_beat_addr,
+    input [                                3:0] ar_len,
+    input                                       r_valid,
+    input [                `CPG_AXI_DATA_W-1:0] r_data,
+    input [                                1:0] r_resp,
+    input                                       r_last
 );
 
   localparam NC = `CPG_NUM_RD_CLIENTS;
@@ -611,25 +611,25 @@ module cpg_bus_rd_chk (
   logic [   5:0] taken_second;
 
   // requests still to be cut into bursts, the head one first
-  int            req_client [$];
-  logic [RW-1:0] req_ring   [$];
-  logic [NW-1:0] req_count  [$];
-  logic [AW-1:0] req_addr   [$];
-  int            req_part   [$];
-  int            req_second [$];
-  logic [AW-1:0] req_base   [$];
+  int            req_client   [ $];
+  logic [RW-1:0] req_ring     [ $];
+  logic [NW-1:0] req_count    [ $];
+  logic [AW-1:0] req_addr     [ $];
+  int            req_part     [ $];
+  int            req_second   [ $];
+  logic [AW-1:0] req_base     [ $];
 
   // bursts accepted by memory, and finished requests waiting for their commit
-  int            burst_client [$];
-  logic          burst_end    [$];
-  logic [RW-1:0] done_ring    [$];
-  logic [NW-1:0] done_count   [$];
-  logic [   1:0] done_resp    [$];
+  int            burst_client [ $];
+  logic          burst_end    [ $];
+  logic [RW-1:0] done_ring    [ $];
+  logic [NW-1:0] done_count   [ $];
+  logic [   1:0] done_resp    [ $];
 
   // per client: ring and count of the request in flight, and its first error
-  logic [RW-1:0] fly_ring   [NC];
-  logic [NW-1:0] fly_count  [NC];
-  logic [   1:0] fly_resp   [NC];
+  logic [RW-1:0] fly_ring     [NC];
+  logic [NW-1:0] fly_count    [NC];
+  logic [   1:0] fly_resp     [NC];
 
   // the beat each client must see in the next cycle
   logic          beat_valid;
@@ -751,7 +751,8 @@ module cpg_bus_rd_chk (
 
   rd_burst_continues :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid && ar_ready |-> burst_ok)
-  else $error("read burst at %h, %0d beats, not the next part of a request", ar_beat_addr, ar_len + 1);
+  else
+    $error("read burst at %h, %0d beats, not the next part of a request", ar_beat_addr, ar_len + 1);
 
   rd_beat_routed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -766,7 +767,8 @@ module cpg_bus_rd_chk (
 
   rd_commit_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid && op_ready && op_commit |-> commit_ok)
-  else $error("read commit of ring %h out of order, early, or with a wrong count or error", op_ring);
+  else
+    $error("read commit of ring %h out of order, early, or with a wrong count or error", op_ring);
 
 endmodule
 
@@ -816,7 +818,7 @@ module cpg_bus_ring_chk #(
     input                       ram_en,
     input                       ram_we,
     input [                6:0] ram_addr,
-    input [    `CPG_RWORD_W-1:0] ram_wdata,
+    input [   `CPG_RWORD_W-1:0] ram_wdata,
     input                       reg_op_valid,
     input                       reg_op_ready,
     input                       reg_op_write,
@@ -856,7 +858,7 @@ module cpg_bus_ring_chk #(
   endfunction
 
   // table contents as written, and the operation in flight
-  logic [         WW-1:0] shadow    [128];
+  logic [         WW-1:0] shadow      [128];
   logic [            2:0] op_code;
   logic [`CPG_RING_W-1:0] op_ring;
   logic [            2:0] op_offset;
@@ -867,11 +869,11 @@ module cpg_bus_ring_chk #(
   logic                   res_wrote;
 
   // expected entry after a write of the operation in flight
-  logic [WW-1:0] old_word;
-  logic [WW-1:0] expect_word;
-  logic          write_ok;
-  logic          commit;
-  logic          lookup;
+  logic [         WW-1:0] old_word;
+  logic [         WW-1:0] expect_word;
+  logic                   write_ok;
+  logic                   commit;
+  logic                   lookup;
 
   always_comb begin
     logic [PW:0] sum;
@@ -904,8 +906,10 @@ module cpg_bus_ring_chk #(
       // register writes keep BUSY and move the hardware pointer only while
       // the ring is disabled and idle
       write_ok = write_ok && ram_wdata[`CPG_RWORD_BUSY] == old_word[`CPG_RWORD_BUSY];
-      if (input_ring(op_ring) ? ram_wdata[`CPG_RWORD_HEAD] != old_word[`CPG_RWORD_HEAD] :
-          ram_wdata[`CPG_RWORD_TAIL] != old_word[`CPG_RWORD_TAIL]) begin
+      if (input_ring(
+              op_ring
+          ) ? ram_wdata[`CPG_RWORD_HEAD] != old_word[`CPG_RWORD_HEAD] :
+              ram_wdata[`CPG_RWORD_TAIL] != old_word[`CPG_RWORD_TAIL]) begin
         write_ok = write_ok && !old_word[`CPG_RWORD_ENABLE] && !old_word[`CPG_RWORD_BUSY];
       end
     end
@@ -930,8 +934,8 @@ module cpg_bus_ring_chk #(
         res_wrote <= table_write;
       end
       if (reg_op_valid && reg_op_ready) begin
-        op_code  <= reg_op_write ? `CPG_TOP_REG_WRITE : `CPG_TOP_REG_READ;
-        op_ring  <= reg_op_ring;
+        op_code   <= reg_op_write ? `CPG_TOP_REG_WRITE : `CPG_TOP_REG_READ;
+        op_ring   <= reg_op_ring;
         op_offset <= reg_op_offset;
       end
       if (rd_op_valid && rd_op_ready) begin
@@ -941,16 +945,23 @@ module cpg_bus_ring_chk #(
         op_resp  <= rd_op_resp;
       end
       if (wr_op_valid && wr_op_ready) begin
-        op_code  <= wr_op_commit ? `CPG_TOP_WR_COMMIT : `CPG_TOP_WR_LOOKUP;
-        op_ring  <= wr_op_ring;
-        op_resp  <= wr_op_resp;
+        op_code <= wr_op_commit ? `CPG_TOP_WR_COMMIT : `CPG_TOP_WR_LOOKUP;
+        op_ring <= wr_op_ring;
+        op_resp <= wr_op_resp;
       end
     end
   end
 
   ring_write_expected :
   assert property (@(posedge clk) disable iff (!rst_n) table_write |-> write_ok)
-  else $error("ring %h entry written with %h by operation %0d, old %h", op_ring, ram_wdata, op_code, old_word);
+  else
+    $error(
+        "ring %h entry written with %h by operation %0d, old %h",
+        op_ring,
+        ram_wdata,
+        op_code,
+        old_word
+    );
 
   ring_taken_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)

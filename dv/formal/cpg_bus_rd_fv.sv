@@ -41,21 +41,21 @@ module cpg_bus_rd_fv #(
   localparam DW = `CPG_AXI_DATA_W;
   localparam QD = 4;
 
-  wire [     NC-1:0] rd_req_ready;
-  wire [     NC-1:0] rd_data_valid;
-  wire [     DW-1:0] rd_data_beat;
-  wire [     NC-1:0] rd_data_last;
-  wire [     NC-1:0] rd_done_valid;
-  wire [  NC*NW-1:0] rd_done_count;
-  wire [     NC-1:0] rd_done_error;
-  wire               op_valid;
-  wire               op_commit;
-  wire [     RW-1:0] op_ring;
-  wire [     NW-1:0] op_count;
-  wire [        1:0] op_resp;
-  wire               ar_valid;
-  wire [     AW-1:0] ar_beat_addr;
-  wire [        3:0] ar_len;
+  wire [   NC-1:0] rd_req_ready;
+  wire [   NC-1:0] rd_data_valid;
+  wire [   DW-1:0] rd_data_beat;
+  wire [   NC-1:0] rd_data_last;
+  wire [   NC-1:0] rd_done_valid;
+  wire [NC*NW-1:0] rd_done_count;
+  wire [   NC-1:0] rd_done_error;
+  wire             op_valid;
+  wire             op_commit;
+  wire [   RW-1:0] op_ring;
+  wire [   NW-1:0] op_count;
+  wire [      1:0] op_resp;
+  wire             ar_valid;
+  wire [   AW-1:0] ar_beat_addr;
+  wire [      3:0] ar_len;
 
   cpg_bus_rd u_dut (
       .clk             (clk),
@@ -163,22 +163,22 @@ module cpg_bus_rd_fv #(
 
   // Taken requests in issue order, with their length and whether they are
   // the followed client's, so each burst can be given its request.
-  reg  [6:0] req_beats_reg [0:QD-1];
+  reg  [   6:0] req_beats_reg                                    [0:QD-1];
   reg  [QD-1:0] req_watch_reg;
-  reg  [1:0] req_wr_reg;
-  reg  [1:0] req_rd_reg;
-  reg  [2:0] req_level_reg;
-  reg  [6:0] req_done_reg;
+  reg  [   1:0] req_wr_reg;
+  reg  [   1:0] req_rd_reg;
+  reg  [   2:0] req_level_reg;
+  reg  [   6:0] req_done_reg;
 
-  reg        ar_hold_reg;
+  reg           ar_hold_reg;
 
-  wire       ar_take = ar_valid && ar_ready;
-  wire       ar_new = ar_valid && !ar_hold_reg;
-  wire [4:0] ar_beats = {1'b0, ar_len} + 5'd1;
-  wire [6:0] head_beats = req_beats_reg[req_rd_reg];
-  wire       head_watch = req_watch_reg[req_rd_reg];
-  wire [6:0] head_done_next = req_done_reg + {2'd0, ar_beats};
-  wire       head_end = head_done_next == head_beats;
+  wire          ar_take = ar_valid && ar_ready;
+  wire          ar_new = ar_valid && !ar_hold_reg;
+  wire [   4:0] ar_beats = {1'b0, ar_len} + 5'd1;
+  wire [   6:0] head_beats = req_beats_reg[req_rd_reg];
+  wire          head_watch = req_watch_reg[req_rd_reg];
+  wire [   6:0] head_done_next = req_done_reg + {2'd0, ar_beats};
+  wire          head_end = head_done_next == head_beats;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -202,24 +202,24 @@ module cpg_bus_rd_fv #(
 
   // the followed client's request: next address, beats left in this part,
   // the second part, its entry count and its error
-  reg          w_open_reg;
-  reg [  AW-1:0] w_addr_reg;
-  reg [   5:0] w_part_reg;
-  reg [   5:0] w_second_reg;
-  reg [  AW-1:0] w_base_reg;
-  reg [  NW-1:0] w_count_reg;
-  reg          w_error_reg;
-  reg [   1:0] w_resp_reg;
-  reg          w_finished_reg;
+  reg w_open_reg;
+  reg [AW-1:0] w_addr_reg;
+  reg [5:0] w_part_reg;
+  reg [5:0] w_second_reg;
+  reg [AW-1:0] w_base_reg;
+  reg [NW-1:0] w_count_reg;
+  reg w_error_reg;
+  reg [1:0] w_resp_reg;
+  reg w_finished_reg;
 
-  wire         w_burst = ar_new && head_watch;
-  wire         w_switch = {1'b0, ar_beats} == w_part_reg;
+  wire w_burst = ar_new && head_watch;
+  wire w_switch = {1'b0, ar_beats} == w_part_reg;
   wire [AW-1:0] w_addr_next = w_switch ? w_base_reg : w_addr_reg + {{(AW - 5) {1'b0}}, ar_beats};
-  wire [   5:0] w_part_next = w_switch ? w_second_reg : w_part_reg - {1'b0, ar_beats};
-  wire [   5:0] w_second_next = w_switch ? 6'd0 : w_second_reg;
+  wire [5:0] w_part_next = w_switch ? w_second_reg : w_part_reg - {1'b0, ar_beats};
+  wire [5:0] w_second_next = w_switch ? 6'd0 : w_second_reg;
 
   // bursts presented on AR, with the request they belong to
-  reg [3:0] burst_len_reg [0:QD-1];
+  reg [3:0] burst_len_reg[0:QD-1];
   reg [QD-1:0] burst_watch_reg;
   reg [QD-1:0] burst_end_reg;
   reg [1:0] burst_wr_reg;
@@ -227,9 +227,9 @@ module cpg_bus_rd_fv #(
   reg [2:0] burst_level_reg;
   reg [3:0] beat_reg;
 
-  wire      beat_watch = burst_watch_reg[burst_rd_reg];
-  wire      beat_end = burst_end_reg[burst_rd_reg] && r_last;
-  wire      r_end = r_valid && r_last;
+  wire beat_watch = burst_watch_reg[burst_rd_reg];
+  wire beat_end = burst_end_reg[burst_rd_reg] && r_last;
+  wire r_end = r_valid && r_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -261,12 +261,12 @@ module cpg_bus_rd_fv #(
   end
 
   // completed requests not yet committed, and those ahead of the followed one
-  reg [2:0] uncommitted_reg;
-  reg [2:0] ahead_reg;
+  reg  [2:0] uncommitted_reg;
+  reg  [2:0] ahead_reg;
 
-  wire      commit_take = op_take && op_commit;
-  wire      w_commit = commit_take && op_ring[1:0] == watch_reg;
-  wire      req_end = r_valid && beat_end;
+  wire       commit_take = op_take && op_commit;
+  wire       w_commit = commit_take && op_ring[1:0] == watch_reg;
+  wire       req_end = r_valid && beat_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -324,39 +324,39 @@ module cpg_bus_rd_fv #(
   // induction.
   localparam ISSUE_W = 2 + AW + 6 + 6 + AW;
 
-  wire [        2:0] issue_count = u_dut.u_issue.count_reg;
-  wire [        1:0] issue_rd = u_dut.u_issue.rd_ptr_reg;
-  wire [        1:0] issue_wr = u_dut.u_issue.wr_ptr_reg;
-  wire [        2:0] track_count = u_dut.u_track.count_reg;
-  wire [        1:0] track_rd = u_dut.u_track.rd_ptr_reg;
-  wire [        1:0] track_wr = u_dut.u_track.wr_ptr_reg;
-  wire [        2:0] commit_count = u_dut.u_commit.count_reg;
-  wire [        1:0] commit_rd = u_dut.u_commit.rd_ptr_reg;
-  wire [        1:0] commit_wr = u_dut.u_commit.wr_ptr_reg;
-  wire [        2:0] track_newest = u_dut.u_track.mem_reg[track_wr-2'd1];
-  wire               gen_active = u_dut.gen_active_reg;
-  wire [        1:0] gen_client = u_dut.gen_client_reg;
-  wire [        6:0] gen_left = {1'b0, u_dut.gen_rem_reg} + {1'b0, u_dut.gen_second_reg};
-  wire               new_ends = ar_new && track_newest[0];
-  wire               new_joins = ar_new && !track_newest[0];
-  wire [        2:0] gen_pos = {2'd0, new_ends};
-  wire [        2:0] issue_pos = gen_pos + {2'd0, gen_active};
-  wire [        6:0] head_left = head_beats - req_done_reg;
-  wire               port_commit = u_dut.port_valid_reg && u_dut.port_commit_reg;
-  integer i;
+  wire    [        2:0] issue_count = u_dut.u_issue.count_reg;
+  wire    [        1:0] issue_rd = u_dut.u_issue.rd_ptr_reg;
+  wire    [        1:0] issue_wr = u_dut.u_issue.wr_ptr_reg;
+  wire    [        2:0] track_count = u_dut.u_track.count_reg;
+  wire    [        1:0] track_rd = u_dut.u_track.rd_ptr_reg;
+  wire    [        1:0] track_wr = u_dut.u_track.wr_ptr_reg;
+  wire    [        2:0] commit_count = u_dut.u_commit.count_reg;
+  wire    [        1:0] commit_rd = u_dut.u_commit.rd_ptr_reg;
+  wire    [        1:0] commit_wr = u_dut.u_commit.wr_ptr_reg;
+  wire    [        2:0] track_newest = u_dut.u_track.mem_reg[track_wr-2'd1];
+  wire                  gen_active = u_dut.gen_active_reg;
+  wire    [        1:0] gen_client = u_dut.gen_client_reg;
+  wire    [        6:0] gen_left = {1'b0, u_dut.gen_rem_reg} + {1'b0, u_dut.gen_second_reg};
+  wire                  new_ends = ar_new && track_newest[0];
+  wire                  new_joins = ar_new && !track_newest[0];
+  wire    [        2:0] gen_pos = {2'd0, new_ends};
+  wire    [        2:0] issue_pos = gen_pos + {2'd0, gen_active};
+  wire    [        6:0] head_left = head_beats - req_done_reg;
+  wire                  port_commit = u_dut.port_valid_reg && u_dut.port_commit_reg;
+  integer               i;
   reg                   w_pending;
   reg                   w_ended;
 
 
   // where each client's request is: issue queue, generator, tracker (its
   // last burst) or waiting for its commit
-  wire [  ISSUE_W-1:0] issue_slot[0:3];
-  wire [        1:0] issue_client[0:3];
-  wire [        2:0] track_slot[0:3];
-  wire [        1:0] commit_slot[0:3];
-  wire [      4*NC-1:0] place_count;
-  wire [        3:0] burst_len_at[0:3];
-  wire [        6:0] req_beats_at[0:3];
+  wire    [ISSUE_W-1:0] issue_slot                                                          [0:3];
+  wire    [        1:0] issue_client                                                        [0:3];
+  wire    [        2:0] track_slot                                                          [0:3];
+  wire    [        1:0] commit_slot                                                         [0:3];
+  wire    [   4*NC-1:0] place_count;
+  wire    [        3:0] burst_len_at                                                        [0:3];
+  wire    [        6:0] req_beats_at                                                        [0:3];
 
   genvar g, h;
 
@@ -441,8 +441,9 @@ module cpg_bus_rd_fv #(
           assert (held_reg[track_slot[i][2:1]]);
         end
         if (i < track_count && !track_slot[i][0]) begin
-          if (i + 1 < track_count) assert (track_slot[(i+1)%4][2:1] == track_slot[i][2:1]);
-          else assert (gen_active && gen_client == track_slot[i][2:1]);
+          if (i + 1 < track_count)
+            assert (track_slot[(i+1)%4][2:1] == track_slot[i][2:1]);
+            else assert (gen_active && gen_client == track_slot[i][2:1]);
         end
       end
       if (burst_level_reg != 0) assert (beat_reg <= burst_len_reg[burst_rd_reg]);
@@ -541,9 +542,9 @@ module cpg_bus_rd_fv #(
   end
 
   // client outputs one cycle after the beat
-  reg       beat_valid_reg;
-  reg       beat_watch_reg;
-  reg       beat_end_reg;
+  reg          beat_valid_reg;
+  reg          beat_watch_reg;
+  reg          beat_end_reg;
   reg [DW-1:0] beat_data_reg;
 
   always @(posedge clk) begin

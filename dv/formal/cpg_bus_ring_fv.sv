@@ -6,24 +6,24 @@
 `include "cpg_bus_defs.vh"
 
 module cpg_bus_ring_fv (
-    input                        clk,
-    input                        rst_n,
-    input  [    `CPG_RING_W-1:0] watch_in,
-    input                        reg_op_valid,
-    input                        reg_op_write,
-    input  [    `CPG_RING_W-1:0] reg_op_ring,
-    input  [    `CPG_RREG_W-1:0] reg_op_offset,
-    input  [`CPG_REG_DATA_W-1:0] reg_op_wdata,
-    input                        rd_op_valid,
-    input                        rd_op_commit,
-    input  [    `CPG_RING_W-1:0] rd_op_ring,
-    input  [`CPG_RD_COUNT_W-1:0] rd_op_count,
-    input  [                1:0] rd_op_resp,
-    input                        wr_op_valid,
-    input                        wr_op_commit,
-    input  [    `CPG_RING_W-1:0] wr_op_ring,
-    input  [`CPG_WR_BEATS_W-1:0] wr_op_beats,
-    input  [                1:0] wr_op_resp
+    input                       clk,
+    input                       rst_n,
+    input [    `CPG_RING_W-1:0] watch_in,
+    input                       reg_op_valid,
+    input                       reg_op_write,
+    input [    `CPG_RING_W-1:0] reg_op_ring,
+    input [    `CPG_RREG_W-1:0] reg_op_offset,
+    input [`CPG_REG_DATA_W-1:0] reg_op_wdata,
+    input                       rd_op_valid,
+    input                       rd_op_commit,
+    input [    `CPG_RING_W-1:0] rd_op_ring,
+    input [`CPG_RD_COUNT_W-1:0] rd_op_count,
+    input [                1:0] rd_op_resp,
+    input                       wr_op_valid,
+    input                       wr_op_commit,
+    input [    `CPG_RING_W-1:0] wr_op_ring,
+    input [`CPG_WR_BEATS_W-1:0] wr_op_beats,
+    input [                1:0] wr_op_resp
 );
 
   localparam RW = `CPG_RING_W;
@@ -34,24 +34,24 @@ module cpg_bus_ring_fv (
   wire                        reg_op_ready;
   wire                        reg_res_valid;
   wire                        reg_res_error;
-  wire [`CPG_REG_DATA_W-1:0]  reg_res_rdata;
+  wire [ `CPG_REG_DATA_W-1:0] reg_res_rdata;
   wire                        rd_op_ready;
   wire                        rd_res_valid;
-  wire [    `CPG_TRES_W-1:0]  rd_res_status;
+  wire [     `CPG_TRES_W-1:0] rd_res_status;
   wire                        rd_res_error;
-  wire [`CPG_RD_COUNT_W-1:0]  rd_res_count;
+  wire [ `CPG_RD_COUNT_W-1:0] rd_res_count;
   wire [`CPG_BEAT_ADDR_W-1:0] rd_res_addr;
   wire [`CPG_BEAT_ADDR_W-1:0] rd_res_base;
   wire [                 5:0] rd_res_first_beats;
   wire [                 5:0] rd_res_second_beats;
   wire                        wr_op_ready;
   wire                        wr_res_valid;
-  wire [    `CPG_TRES_W-1:0]  wr_res_status;
+  wire [     `CPG_TRES_W-1:0] wr_res_status;
   wire [`CPG_BEAT_ADDR_W-1:0] wr_res_addr;
   wire                        commit_done;
   wire                        ring_stop_valid;
   wire                        ring_clear_valid;
-  wire [             RW-1:0]  ring_event_id;
+  wire [              RW-1:0] ring_event_id;
 
   cpg_bus_ring #(
       .L5_EN(0)
@@ -146,52 +146,52 @@ module cpg_bus_ring_fv (
   end
 
   // the granted operation, kept until its result
-  wire       reg_take = reg_op_valid && reg_op_ready;
-  wire       rd_take = rd_op_valid && rd_op_ready;
-  wire       wr_take = wr_op_valid && wr_op_ready;
-  wire       any_take = reg_take || rd_take || wr_take;
+  wire reg_take = reg_op_valid && reg_op_ready;
+  wire rd_take = rd_op_valid && rd_op_ready;
+  wire wr_take = wr_op_valid && wr_op_ready;
+  wire any_take = reg_take || rd_take || wr_take;
 
-  reg  [5:0] stage_reg;
-  reg  [1:0] op_src_reg;
-  reg  [2:0] op_code_reg;
-  reg        op_watch_reg;
-  reg  [2:0] op_offset_reg;
-  reg  [31:0] op_arg_reg;
-  reg  [1:0] op_resp_reg;
-  reg  [2:0] res_code_reg;
-  reg        res_watch_reg;
-  reg        res_wrote_reg;
-  reg        res_stop_reg;
-  reg  [1:0] res_src_reg;
+  reg [5:0] stage_reg;
+  reg [1:0] op_src_reg;
+  reg [2:0] op_code_reg;
+  reg op_watch_reg;
+  reg [2:0] op_offset_reg;
+  reg [31:0] op_arg_reg;
+  reg [1:0] op_resp_reg;
+  reg [2:0] res_code_reg;
+  reg res_watch_reg;
+  reg res_wrote_reg;
+  reg res_stop_reg;
+  reg [1:0] res_src_reg;
 
   // the followed entry before and after a write
-  wire          sweep = u_dut.sweep_reg;
+  wire sweep = u_dut.sweep_reg;
   wire          write = u_dut.u_table.en && u_dut.u_table.we && !sweep &&
       u_dut.u_table.addr == u_dut.u_table.watch_reg;
   wire [WW-1:0] old_word = u_dut.u_table.word_reg;
   wire [WW-1:0] new_word = u_dut.u_table.wdata;
 
-  wire [  PW-1:0] old_size = old_word[`CPG_RWORD_SIZE];
-  wire [  PW-1:0] old_head = old_word[`CPG_RWORD_HEAD];
-  wire [  PW-1:0] old_tail = old_word[`CPG_RWORD_TAIL];
-  wire          old_enable = old_word[`CPG_RWORD_ENABLE];
-  wire          old_stopped = old_word[`CPG_RWORD_STOPPED];
-  wire          old_busy = old_word[`CPG_RWORD_BUSY];
-  wire [  PW-1:0] new_head = new_word[`CPG_RWORD_HEAD];
-  wire [  PW-1:0] new_tail = new_word[`CPG_RWORD_TAIL];
+  wire [PW-1:0] old_size = old_word[`CPG_RWORD_SIZE];
+  wire [PW-1:0] old_head = old_word[`CPG_RWORD_HEAD];
+  wire [PW-1:0] old_tail = old_word[`CPG_RWORD_TAIL];
+  wire old_enable = old_word[`CPG_RWORD_ENABLE];
+  wire old_stopped = old_word[`CPG_RWORD_STOPPED];
+  wire old_busy = old_word[`CPG_RWORD_BUSY];
+  wire [PW-1:0] new_head = new_word[`CPG_RWORD_HEAD];
+  wire [PW-1:0] new_tail = new_word[`CPG_RWORD_TAIL];
 
   // pointers moved by a commit, wrapping at the size
-  wire [  PW:0] tail_sum = {1'b0, old_tail} + 1'b1;
-  wire [  PW:0] head_sum = {1'b0, old_head} + {12'd0, op_arg_reg[4:0]};
+  wire [PW:0] tail_sum = {1'b0, old_tail} + 1'b1;
+  wire [PW:0] head_sum = {1'b0, old_head} + {12'd0, op_arg_reg[4:0]};
   wire [PW-1:0] tail_step = (tail_sum == {1'b0, old_size}) ? {PW{1'b0}} : tail_sum[PW-1:0];
   wire [PW-1:0] head_step = (head_sum >= {1'b0, old_size}) ? head_sum[PW-1:0] - old_size :
       head_sum[PW-1:0];
 
   // expected words: a stop, a commit, a reservation
-  reg  [WW-1:0] stop_word;
-  reg  [WW-1:0] tail_word;
-  reg  [WW-1:0] head_word;
-  reg  [WW-1:0] busy_word;
+  reg [WW-1:0] stop_word;
+  reg [WW-1:0] tail_word;
+  reg [WW-1:0] head_word;
+  reg [WW-1:0] busy_word;
 
   always @(*) begin
     stop_word = old_word;
@@ -277,11 +277,11 @@ module cpg_bus_ring_fv (
   // the model's word, and the arithmetic stage holds its functions of both.
   // These invariants make the proof close by induction.
   wire [WW-1:0] dut_word = u_dut.word_reg;
-  wire [  PW-1:0] dut_size = dut_word[`CPG_RWORD_SIZE];
-  wire [  PW-1:0] dut_head = dut_word[`CPG_RWORD_HEAD];
-  wire [  PW-1:0] dut_tail = dut_word[`CPG_RWORD_TAIL];
-  wire [    31:0] dut_arg = u_dut.op_arg_reg;
-  wire [     5:0] watch_row = u_dut.u_table.watch_reg;
+  wire [PW-1:0] dut_size = dut_word[`CPG_RWORD_SIZE];
+  wire [PW-1:0] dut_head = dut_word[`CPG_RWORD_HEAD];
+  wire [PW-1:0] dut_tail = dut_word[`CPG_RWORD_TAIL];
+  wire [31:0] dut_arg = u_dut.op_arg_reg;
+  wire [5:0] watch_row = u_dut.u_table.watch_reg;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -305,14 +305,19 @@ module cpg_bus_ring_fv (
         assert (u_dut.op_src_reg == op_src_reg && op_src_reg != 2'd3);
         assert (u_dut.op_code_reg == op_code_reg);
         assert ((u_dut.op_ring_reg == watch_reg) == op_watch_reg);
-        assert (u_dut.op_ring_ok_reg == (input_id(u_dut.op_ring_reg) || output_id(u_dut.op_ring_reg)));
+        assert (u_dut.op_ring_ok_reg == (input_id(
+            u_dut.op_ring_reg
+        ) || output_id(
+            u_dut.op_ring_reg
+        )));
         if (u_dut.op_ring_ok_reg) begin
           assert (u_dut.op_index_reg == row(u_dut.op_ring_reg));
           assert (u_dut.op_kind_reg == (u_dut.op_ring_reg[7] ? 2'd2 : {1'b0, u_dut.op_ring_reg[6]}));
         end
         assert (dut_arg == op_arg_reg);
-        if (op_src_reg == 2'd0) assert (u_dut.op_offset_reg == op_offset_reg);
-        else assert (u_dut.op_resp_reg == op_resp_reg);
+        if (op_src_reg == 2'd0)
+          assert (u_dut.op_offset_reg == op_offset_reg);
+          else assert (u_dut.op_resp_reg == op_resp_reg);
         if (op_src_reg == 2'd0) assert (op_code_reg[2:1] == 2'b00);
         if (op_src_reg == 2'd1) assert (op_code_reg[2:1] == 2'b01);
         if (op_src_reg == 2'd2) assert (op_code_reg[2:1] == 2'b10);
@@ -326,7 +331,8 @@ module cpg_bus_ring_fv (
         if (op_code_reg == `CPG_TOP_WR_COMMIT) assert (output_id(u_dut.op_ring_reg));
       end
       if (op_watch_reg && stage_reg[1]) assert (u_dut.u_table.rdata_reg == old_word);
-      if (op_watch_reg && (stage_reg[2] || stage_reg[3] || stage_reg[4])) assert (dut_word == old_word);
+      if (op_watch_reg && (stage_reg[2] || stage_reg[3] || stage_reg[4]))
+        assert (dut_word == old_word);
       if (op_watch_reg && (stage_reg[3] || stage_reg[4])) begin
         assert (u_dut.diff_reg == {1'b0, dut_tail} - {1'b0, dut_head});
         assert (u_dut.diff_wrap_reg == dut_tail + dut_size - dut_head);
@@ -348,7 +354,8 @@ module cpg_bus_ring_fv (
       end
       if ((old_busy || old_enable) && !sweep) assert (old_size >= 16'd2);
       if (rd_held_reg) assert ({11'd0, rd_held_count_reg} < old_size);
-      if (taken_flight && res_code_reg == `CPG_TOP_RD_LOOKUP) assert ({11'd0, rd_res_count} < old_size);
+      if (taken_flight && res_code_reg == `CPG_TOP_RD_LOOKUP)
+        assert ({11'd0, rd_res_count} < old_size);
       if (stage_reg[4]) assert (u_dut.res_stop_reg == (commit && op_resp_reg[1]));
     end
   end
@@ -357,8 +364,9 @@ module cpg_bus_ring_fv (
     if (rst_n && !sweep) begin
       // the entry stays consistent, and it is busy exactly while a transfer
       // of the ring is held
-      if (old_size == 0) assert (old_head == 0 && old_tail == 0);
-      else assert (old_head < old_size && old_tail < old_size);
+      if (old_size == 0)
+        assert (old_head == 0 && old_tail == 0);
+        else assert (old_head < old_size && old_tail < old_size);
       assert (old_busy == (rd_held_reg || wr_held_reg || commit_flight || taken_flight));
       assert ({2'd0, rd_held_reg} + {2'd0, wr_held_reg} + {2'd0, commit_flight} +
           {2'd0, taken_flight} <= 3'd1);

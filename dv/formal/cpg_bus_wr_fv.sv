@@ -235,25 +235,25 @@ module cpg_bus_wr_fv #(
   // in the write buffer and then the order queue, less a burst loaded in the
   // previous cycle and not yet seen on AW. These invariants make the data
   // proof close by induction.
-  wire [     2:0] order_count = u_dut.u_order.count_reg;
-  wire [     1:0] order_rd = u_dut.u_order.rd_ptr_reg;
-  wire [     1:0] order_wr = u_dut.u_order.wr_ptr_reg;
-  wire [     1:0] wbuf_count = u_dut.u_wbuf.count_reg;
-  wire            wbuf_rd = u_dut.u_wbuf.rd_ptr_reg;
-  wire            wbuf_wr = u_dut.u_wbuf.wr_ptr_reg;
-  wire [    DW:0] wbuf_older = u_dut.u_wbuf.mem_reg[wbuf_rd];
-  wire [    DW:0] wbuf_newer = u_dut.u_wbuf.mem_reg[!wbuf_rd];
-  wire            older_last = wbuf_count != 0 && wbuf_older[DW];
-  wire            newer_last = wbuf_count == 2 && wbuf_newer[DW];
-  wire [     2:0] ends_buffered = {2'd0, older_last} + {2'd0, newer_last};
+  wire [2:0] order_count = u_dut.u_order.count_reg;
+  wire [1:0] order_rd = u_dut.u_order.rd_ptr_reg;
+  wire [1:0] order_wr = u_dut.u_order.wr_ptr_reg;
+  wire [1:0] wbuf_count = u_dut.u_wbuf.count_reg;
+  wire wbuf_rd = u_dut.u_wbuf.rd_ptr_reg;
+  wire wbuf_wr = u_dut.u_wbuf.wr_ptr_reg;
+  wire [DW:0] wbuf_older = u_dut.u_wbuf.mem_reg[wbuf_rd];
+  wire [DW:0] wbuf_newer = u_dut.u_wbuf.mem_reg[!wbuf_rd];
+  wire older_last = wbuf_count != 0 && wbuf_older[DW];
+  wire newer_last = wbuf_count == 2 && wbuf_newer[DW];
+  wire [2:0] ends_buffered = {2'd0, older_last} + {2'd0, newer_last};
   wire [     1:0] open_buffered = newer_last ? 2'd0 : (wbuf_count == 2 && !older_last) ? 2'd2 :
       (wbuf_count == 2 || (wbuf_count == 1 && !older_last)) ? 2'd1 : 2'd0;
-  wire            newest_client = (wbuf_count == 2) ? wbuf_newer[0] : wbuf_older[0];
+  wire newest_client = (wbuf_count == 2) ? wbuf_newer[0] : wbuf_older[0];
   wire [ORDER_W-1:0] order_head = u_dut.u_order.mem_reg[order_rd];
-  wire [     2:0] track_count = u_dut.u_track.count_reg;
-  wire [     1:0] track_rd = u_dut.u_track.rd_ptr_reg;
-  wire [     1:0] track_wr = u_dut.u_track.wr_ptr_reg;
-  wire [     2:0] order_seen = order_count - {2'd0, aw_new};
+  wire [2:0] track_count = u_dut.u_track.count_reg;
+  wire [1:0] track_rd = u_dut.u_track.rd_ptr_reg;
+  wire [1:0] track_wr = u_dut.u_track.wr_ptr_reg;
+  wire [2:0] order_seen = order_count - {2'd0, aw_new};
   integer j;
 
   always @(posedge clk) begin
@@ -274,14 +274,17 @@ module cpg_bus_wr_fv #(
               u_dut.u_order.mem_reg[order_rd+j[1:0]][3:0]);
         end
       end
-      if (order_count == 0) assert (u_dut.w_count_reg == 0);
-      else assert (u_dut.w_count_reg <= order_head[3:0]);
+      if (order_count == 0)
+        assert (u_dut.w_count_reg == 0);
+        else assert (u_dut.w_count_reg <= order_head[3:0]);
       assert ({1'b0, u_dut.w_count_reg} ==
           (ends_buffered == 0 ? {1'b0, beat_reg} : 5'd0) + {3'd0, open_buffered});
-      if (len_level_reg == 0) assert (wbuf_count == 0 && beat_reg == 0);
-      else assert (beat_reg <= head_len);
+      if (len_level_reg == 0)
+        assert (wbuf_count == 0 && beat_reg == 0);
+        else assert (beat_reg <= head_len);
       if (older_last) assert (beat_reg == head_len);
-      if (wbuf_count == 2 && !older_last && newer_last) assert ({1'b0, beat_reg} + 5'd1 == {1'b0, head_len});
+      if (wbuf_count == 2 && !older_last && newer_last)
+        assert ({1'b0, beat_reg} + 5'd1 == {1'b0, head_len});
       if (older_last && newer_last) assert (len_q_reg[len_rd_reg+3'd1] == 4'd0);
 
       // the client tag of buffered beats
