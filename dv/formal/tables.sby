@@ -17,8 +17,7 @@ mbox3: read_slang --top cpg_chan_mbox_fv -I . -G NUM_CH=3 cpg_ram_sp.v cpg_chan_
 mbox4: read_slang --top cpg_chan_mbox_fv -I . -G NUM_CH=4 cpg_ram_sp.v cpg_chan_mbox.v cpg_chan_mbox_fv.sv
 ctab: prep -top cpg_loop_ctab_fv
 mbox: prep -top cpg_chan_mbox_fv
-# Reads past the last entry of a table whose depth is not a power of two
-# give x, which the model checker cannot take, so they become free values.
+# Undefined values become free values, so the proof holds whatever they are
 flatten
 memory_map
 opt -full
