@@ -1,0 +1,73 @@
+# Macro pins clear of the via tracks above them
+# The RAM macros have their pins on M4 at one edge, and their own M4 supply
+# straps start 24 nm inside that edge. Where a track of the layer above passes
+# just inside the edge, the router lands a via there and its M4 enclosure
+# violates the spacing to the strap ends (350 violations on one macro of
+# cpg_meas). We move each macro by less than half a track pitch, so that its
+# pin edge lies midway between two tracks of the layer above the pins.
+
+proc cpg_macro_snap {} {
+  set block [ord::get_db_block]
+  set moved 0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {![$master isBlock]} {
+      continue
+    }
+
+    # Pin layer and pin edge from the first signal pin
+    set pin_layer ""
+    set pin_x 0
+    foreach iterm [$inst getITerms] {
+      set mterm [$iterm getMTerm]
+      if {[$mterm getSigType] ne "SIGNAL"} {
+        continue
+      }
+      foreach mpin [$mterm getMPins] {
+        foreach box [$mpin getGeometry] {
+          set pin_layer [$box getTechLayer]
+          break
+        }
+        break
+      }
+      if {$pin_layer ne ""} {
+        set pin_box [$iterm getBBox]
+        set pin_x [expr {([$pin_box xMin] + [$pin_box xMax]) / 2}]
+        break
+      }
+    }
+    if {$pin_layer eq ""} {
+      continue
+    }
+
+    set bbox [$inst getBBox]
+    if {abs($pin_x - [$bbox xMin]) < abs($pin_x - [$bbox xMax])} {
+      set edge [$bbox xMin]
+    } else {
+      set edge [$bbox xMax]
+    }
+
+    # Vertical tracks of the routing layer above the pins
+    set via_layer [$pin_layer getUpperLayer]
+    set track_layer [$via_layer getUpperLayer]
+    set grid [$block findTrackGrid $track_layer]
+    if {$grid eq "NULL" || [$grid getNumGridPatternsX] == 0} {
+      continue
+    }
+    lassign [$grid getGridPatternX 0] origin count step
+    set offset [expr {($edge - $origin - $step / 2) % $step}]
+    set shift [expr {$offset <= $step / 2 ? -$offset : $step - $offset}]
+    if {$shift != 0} {
+      set status [$inst getPlacementStatus]
+      $inst setPlacementStatus PLACED
+      lassign [$inst getLocation] x y
+      $inst setLocation [expr {$x + $shift}] $y
+      $inst setPlacementStatus $status
+      incr moved
+    }
+    puts "macro_snap [$inst getName] edge $edge shift $shift"
+  }
+  puts "macro_snap: $moved macros moved"
+}
+
+cpg_macro_snap
