@@ -50,6 +50,10 @@ export POST_CTS_TCL           = $(SYN_DIR)/io_latency.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/grt_hold.tcl
 
+# Hold margin of the global route repair at both corners, in ps, for the
+# parasitics of the detailed route
+export HOLD_SLACK_MARGIN ?= 10
+
 # Fan-out limit before the placed design is repaired
 export PRE_RESIZE_TCL = $(SYN_DIR)/fanout.tcl
 
