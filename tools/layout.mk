@@ -10,6 +10,11 @@ PNR_CONFIG  = $(abspath syn/config.mk)
 # channels need room beyond their own area
 PNR_UTIL_cpg_acq  ?= 50
 PNR_UTIL_cpg_corr ?= 45
+PNR_UTIL_cpg_pred ?= 30
+
+# Macro halo in um where two macros' pin edges would face each other across a
+# crowded channel
+PNR_HALO_cpg_pred ?= 4 4
 
 # Bound on the spread of the Gray-coded FIFO pointers (one core period, ps)
 PNR_GRAY_SKEW_cpg_fe ?= 2780
@@ -27,6 +32,7 @@ else \
     OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(PNR_OUT)/$(1)) \
     DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(SYN_OUT)/units/$(1)/netlist.v) \
     $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1))) \
+    $(if $(PNR_HALO_$(1)),MACRO_PLACE_HALO="$(PNR_HALO_$(1))") \
     $(if $(PNR_GRAY_SKEW_$(1)),GRAY_SKEW_MAX=$(PNR_GRAY_SKEW_$(1))) \
     finish > $(PNR_OUT)/$(1)/flow.log 2>&1; \
   echo $$? > $(PNR_OUT)/$(1)/status; \
