@@ -1,10 +1,12 @@
 # Macro pins clear of the via tracks above them
 # The RAM macros have their pins on M4 at one edge, and their own M4 supply
-# straps start 24 nm inside that edge. Where a track of the layer above passes
-# just inside the edge, the router lands a via there and its M4 enclosure
-# violates the spacing to the strap ends (350 violations on one macro of
-# cpg_meas). We move each macro by less than half a track pitch, so that its
-# pin edge lies midway between two tracks of the layer above the pins.
+# straps start 48 nm inside that edge. Where a track of the layer above passes
+# over the pin or just inside it, the router lands a via there, and the M4 of
+# that via reaches the strap ends (350 violations on one macro of cpg_meas,
+# over 400 on cpg_pred). We move each macro by less than half a track pitch,
+# so that a track passes 13 nm outside its pin edge. The via on that track
+# covers the outer half of the pin and stays 38 nm from the straps, which is
+# where the two macros of cpg_bus happened to sit, and they routed clean.
 
 proc cpg_macro_snap {} {
   set block [ord::get_db_block]
@@ -41,8 +43,10 @@ proc cpg_macro_snap {} {
     }
 
     set bbox [$inst getBBox]
+    set outside [expr {round(0.013 * [$block getDbUnitsPerMicron])}]
     if {abs($pin_x - [$bbox xMin]) < abs($pin_x - [$bbox xMax])} {
       set edge [$bbox xMin]
+      set outside [expr {-$outside}]
     } else {
       set edge [$bbox xMax]
     }
@@ -55,7 +59,7 @@ proc cpg_macro_snap {} {
       continue
     }
     lassign [$grid getGridPatternX 0] origin count step
-    set offset [expr {($edge - $origin - $step / 2) % $step}]
+    set offset [expr {($edge + $outside - $origin) % $step}]
     set shift [expr {$offset <= $step / 2 ? -$offset : $step - $offset}]
     if {$shift != 0} {
       set status [$inst getPlacementStatus]
