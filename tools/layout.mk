@@ -11,6 +11,7 @@ PNR_CONFIG  = $(abspath syn/config.mk)
 PNR_UTIL_cpg_acq  ?= 50
 PNR_UTIL_cpg_corr ?= 45
 PNR_UTIL_cpg_pred ?= 30
+PNR_UTIL_cpg_loop ?= 35
 
 # Macro halo in um where two macros' pin edges would face each other across a
 # crowded channel
