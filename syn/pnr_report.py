@@ -100,6 +100,26 @@ def unit_line(out, unit, gray):
     return fields, failures
 
 
+def stopped_fields(out, unit):
+    """What a run that left no sign-off report got to: its exit, last stage and router violations."""
+    work = os.path.join(out, unit)
+    logs = os.path.join(work, "logs", "asap7", unit, "base")
+    fields = []
+    for name in ("status", "seconds"):
+        path = os.path.join(work, name)
+        if os.path.isfile(path):
+            fields.append("%s=%s" % ("flow_exit" if name == "status" else name, read(path).strip()))
+    if os.path.isdir(logs):
+        stages = sorted(name[:-4] for name in os.listdir(logs) if name.endswith(".log"))
+        if stages:
+            fields.append("last_stage=%s" % stages[-1])
+    try:
+        fields.append("drc=%d" % drc_count(os.path.join(work, "reports", "asap7", unit, "base"), logs))
+    except Missing:
+        pass
+    return fields
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/pnr")
@@ -112,7 +132,7 @@ def main():
         try:
             fields, failures = unit_line(args.out, unit, unit in args.gray)
         except (Missing, ValueError) as error:
-            print("%s FAIL %s" % (unit, error))
+            print(" ".join(["unit=%s" % unit] + stopped_fields(args.out, unit)) + " FAIL %s" % error)
             failed += 1
             continue
         verdict = "PASS" if not failures else "FAIL " + "; ".join(failures)
