@@ -16,6 +16,7 @@ PNR_UTIL_cpg_loop ?= 35
 # Macro halo in um where two macros' pin edges would face each other across a
 # crowded channel
 PNR_HALO_cpg_pred ?= 4 4
+PNR_HALO_cpg_loop ?= 4 4
 
 # Bound on the spread of the Gray-coded FIFO pointers (one core period, ps)
 PNR_GRAY_SKEW_cpg_fe ?= 2780
