@@ -25,7 +25,7 @@ export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 # Macros keep 2 um of halo, as the platform's power grid for macros does
 export MACRO_PLACE_HALO = 2 2
 
-# Macro pin edges midway between the via tracks above them
+# Each macro moved so that a via track passes just outside its pin edge
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_snap.tcl
 
 # Slow corner for the flow, fast corner for hold. The macros have one

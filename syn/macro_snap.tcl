@@ -2,11 +2,12 @@
 # The RAM macros have their pins on M4 at one edge, and their own M4 supply
 # straps start 48 nm inside that edge. Where a track of the layer above passes
 # over the pin or just inside it, the router lands a via there, and the M4 of
-# that via reaches the strap ends (350 violations on one macro of cpg_meas,
-# over 400 on cpg_pred). We move each macro by less than half a track pitch,
-# so that a track passes 13 nm outside its pin edge. The via on that track
-# covers the outer half of the pin and stays 38 nm from the straps, which is
-# where the two macros of cpg_bus happened to sit, and they routed clean.
+# that via reaches the strap ends (350 violations at one macro of cpg_meas, 42
+# at the mirrored macros of cpg_pred). We move each macro by less than half a
+# track pitch, so that a track passes 13 nm outside its pin edge. The via on
+# that track covers the outer half of the pin and stays 38 nm from the straps,
+# which is where the two macros of cpg_bus happened to sit, and they routed
+# clean.
 
 proc cpg_macro_snap {} {
   set block [ord::get_db_block]
