@@ -25,6 +25,9 @@ export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 # Macros keep 2 um of halo, as the platform's power grid for macros does
 export MACRO_PLACE_HALO = 2 2
 
+# Each macro moved so that a via track passes just outside its pin edge
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_snap.tcl
+
 # Slow corner for the flow, fast corner for hold. The macros have one
 # Liberty view, which serves both corners.
 export CORNER       = WC
@@ -46,6 +49,10 @@ export CPG_IO_LATENCY_NOW     = 1
 export POST_CTS_TCL           = $(SYN_DIR)/io_latency.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/grt_hold.tcl
+
+# Hold margin of the global route repair at both corners, in ps, for the
+# parasitics of the detailed route
+export HOLD_SLACK_MARGIN ?= 10
 
 # Fan-out limit before the placed design is repaired
 export PRE_RESIZE_TCL = $(SYN_DIR)/fanout.tcl
