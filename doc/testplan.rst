@@ -597,7 +597,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs every proof in ``dv/formal/proofs.list`` with SymbiYosys
-in parallel, 300 s at most each. A proof passes only when it is proved; a
+in parallel, 900 s at most each. A proof passes only when it is proved; a
 failure, an unknown result, a time-out or a missing file fails the step, and a
 proof listed as a known failure must fail. Each property is also a concurrent
 assertion in the bound checkers, so the simulation tests check it too.
@@ -620,9 +620,20 @@ assertion in the bound checkers, so the simulation tests check it too.
      - depth 4, width 1, unrelated clocks, unbounded, without resets in
        operation
    * - ``fifo_async.reset``
-     - either side reset at any time, a pointer cleared only while the other
-       side is held
-     - known failure (see the design review)
+     - either side reset at any time for any length: a clear that moves a
+       pointer finds both sides held, a held side offers nothing, Gray and
+       binary pointers agree while a side runs
+     - depth 4, unrelated clocks, unbounded
+   * - ``fifo_async.flush``
+     - a word is never read after a reset of either side once the far side can
+       know of it, and a word written while both sides run is read once, in
+       its place
+     - depth 2, unbounded
+   * - ``fifo_async.settle``
+     - each ping round trip ends within 5 rounds and a dropped request leaves
+       the far side within 3, so both sides leave the hold within 28 rounds
+       (a round is one cycle of the slower clock) after the later release
+     - depth 4, unbounded
    * - ``bus_axil``
      - one transaction at a time, a write wins over a read offered with it,
        responses held until taken, unmapped addresses and partial strobes
@@ -631,11 +642,33 @@ assertion in the bound checkers, so the simulation tests check it too.
    * - ``bus_wr.bursts``, ``bus_rd.bursts``
      - at most four bursts open, no 4 KB crossing
      - unbounded
-   * - ``bus_wr.data``, ``bus_wr.commit``
-     - each data burst matches its address burst and comes from one client; a
-       record commits after the responses of all its beats and carries any
+   * - ``bus_wr.data``
+     - each data burst matches its address burst and comes from one client
+     - records up to 40 beats, unbounded (k-induction, depth 6)
+   * - ``bus_wr.commit``
+     - a record commits after the responses of all its beats and carries any
        error to the ring table
      - records of 1 to 4 beats, bounded at depth 14
+   * - ``bus_rd.transfers``
+     - every burst belongs to one request and stays within one part of it,
+       each beat reaches the client of its burst one cycle later with its
+       data, the last beat of a request is marked, and a request commits
+       once, after its last beat, in finishing order, with its count and
+       first error
+     - one client of four followed, unbounded (k-induction, depth 2)
+   * - ``bus_rd.addr``
+     - the followed client's bursts continue its request at the next address
+       of the current part (the entry at ``HEAD``, then ``BASE`` after the
+       ring's end)
+     - bounded at depth 14
+   * - ``bus_ring.table``
+     - every write of an entry comes from an operation on its ring; a commit
+       without error moves ``TAIL`` or ``HEAD`` with wrap at ``SIZE`` and
+       clears ``BUSY``; a commit with an error stops the ring and keeps both
+       pointers; a lookup reserves only an enabled, idle, unstopped ring;
+       register writes move a pointer only while the ring is disabled and
+       idle
+     - one table entry followed, unbounded (k-induction, depth 4)
    * - ``tables`` (ctab, mbox)
      - one grant at a time to a lane that asks, one answer per grant, the
        answer the last value written before the grant (mailbox: zero after a
