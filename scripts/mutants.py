@@ -358,7 +358,7 @@ def prove_equivalent(proof, work):
     out = os.path.join(os.path.abspath(work), "proof")
     try:
         done = subprocess.run(["eqy", "-f", "-d", out, os.path.basename(proof)], cwd=folder,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=600)
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=1800)
     except (OSError, subprocess.TimeoutExpired) as error:
         return "ERROR", "proof did not run: %s" % error
     if done.returncode == 0 and b"Successfully proved designs equivalent" in done.stdout:
