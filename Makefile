@@ -26,9 +26,12 @@ COVERAGE_ARGS  ?=
 COVERAGE_UNIT_NICE ?= 5
 
 CI_STEPS     := lint test elab coverage formal mutants
-ci_jobs       = $(shell n=$$(( $(JOBS) * $(1) / 4 )); echo $$(( n > 0 ? n : 1 )))
-CI_LANES     ?= 0 coverage JOBS=$(call ci_jobs,3), 0 formal FORMAL_JOBS=$(call ci_jobs,2), \
-                5 mutants JOBS=$(call ci_jobs,2), 5 lint elab test JOBS=$(call ci_jobs,3)
+# Lanes of make ci, each a niceness, its steps and settings. The jobs add up to
+# about 1.4 times JOBS. Every step has wall-clock limits, so no lane is niced:
+# a niced lane starved by the others ran its proofs and tests into their limits.
+ci_jobs       = $(shell n=$$(( $(JOBS) * $(1) / 8 )); echo $$(( n > 0 ? n : 1 )))
+CI_LANES     ?= 0 coverage JOBS=$(call ci_jobs,4), 0 formal FORMAL_JOBS=$(call ci_jobs,2), \
+                0 mutants JOBS=$(call ci_jobs,2), 0 lint elab test JOBS=$(call ci_jobs,3)
 MANIFEST     := $(TEST_OUT)/manifest.tsv
 MUTANT_TABLE ?= dv/mutants.tsv
 MUTANT_UNITS ?= dv/mutants_units.list
