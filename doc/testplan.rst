@@ -549,6 +549,17 @@ The 200-ms code-bias run takes about eight minutes per build and runs through
 the model's own runs, so the top-level tests of both builds take about five
 minutes of wall time on 8 cores next to the unit tests.
 
+Netlist checks
+--------------
+
+Outside CI, ``make netlist-test`` runs the ``smoke`` test on the netlist of
+each build from ``make synth``, and ``make netlist-reset-x`` runs the reset
+check of ``top_reset_x`` on the same netlists. They use the platform's cell
+models and the RAM macro models without delays, start every register and
+macro word at x, and count the macro models against the netlist's macro list.
+``make equiv-synth`` proves each synthesized unit top equal to its RTL, and
+``make equiv`` each routed one.
+
 Coverage
 --------
 
