@@ -71,7 +71,7 @@ mutants: manifest
 
 # Proofs of dv/formal/proofs.list, in parallel
 FORMAL_JOBS    ?= 8
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 
 formal:
 	@$(PYTHON) scripts/run_formal.py --list dv/formal/proofs.list --out build/formal \

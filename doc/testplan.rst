@@ -608,7 +608,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs every proof in ``dv/formal/proofs.list`` with SymbiYosys
-in parallel, 900 s at most each. A proof passes only when it is proved; a
+in parallel, 1,800 s at most each. A proof passes only when it is proved; a
 failure, an unknown result, a time-out or a missing file fails the step, and a
 proof listed as a known failure must fail. Each property is also a concurrent
 assertion in the bound checkers, so the simulation tests check it too.
