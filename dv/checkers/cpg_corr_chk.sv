@@ -403,8 +403,94 @@ module cpg_corr_lane_dp_chk (
 
 endmodule
 
+// Prep: a correction is applied once per run, in its own run, once due
+module cpg_corr_prep_chk #(
+    parameter NUM_CH = 12,
+    parameter CH_AW  = 4
+) (
+    input                            clk,
+    input                            rst_n,
+    input [               CH_AW-1:0] channel_reg,
+    input [`CPG_CORR_BLOCK_ID_W-1:0] block_reg,
+    input                            start_reg,
+    input [         `CPG_CORR_W-1:0] corr_reg,
+    input [          `CPG_RUN_W-1:0] run_now,
+    input                            mac_go,
+    input                            corr_apply,
+    input                            ctxa_write,
+    input                            seen_end,
+    input [          `CPG_SEQ_W-1:0] seq_end
+);
+
+  // The stored SEEN and SEQ of each channel as the rules leave them. A channel is
+  // followed from the context write of its START, because the RAM holds nothing before.
+  bit                  model_valid[NUM_CH];
+  bit                  model_seen [NUM_CH];
+  logic [`CPG_SEQ_W-1:0] model_seq  [NUM_CH];
+  bit                  expect_reg;
+
+  wire [`CPG_BLOCK_W-1:0] lead = corr_reg[`CPG_CORR_BLOCK] - block_reg[`CPG_BLOCK_W-1:0];
+  wire due = lead[`CPG_BLOCK_W-1] || lead == '0;
+  wire followed = channel_reg < NUM_CH && model_valid[channel_reg];
+  wire expect_apply = !start_reg && corr_reg[`CPG_CORR_RUN] == run_now && due &&
+      (!model_seen[channel_reg] || corr_reg[`CPG_CORR_SEQ] != model_seq[channel_reg]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ch = 0; ch < NUM_CH; ch++) model_valid[ch] <= 1'b0;
+    end else begin
+      if (mac_go) expect_reg <= expect_apply;
+      if (ctxa_write && channel_reg < NUM_CH) begin
+        model_valid[channel_reg] <= model_valid[channel_reg] || start_reg;
+        model_seen[channel_reg]  <= !start_reg && (expect_reg || model_seen[channel_reg]);
+        if (!start_reg && expect_reg) model_seq[channel_reg] <= corr_reg[`CPG_CORR_SEQ];
+      end
+    end
+  end
+
+  corr_only_own_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_go && corr_apply |-> corr_reg[`CPG_CORR_RUN] == run_now)
+  else $error("channel %0d took a correction of run %0d in run %0d", channel_reg,
+              corr_reg[`CPG_CORR_RUN], run_now);
+
+  corr_only_due :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_go && corr_apply |-> due)
+  else $error("channel %0d took a correction due at block %0d in block %0d", channel_reg,
+              corr_reg[`CPG_CORR_BLOCK], block_reg[`CPG_BLOCK_W-1:0]);
+
+  corr_not_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_go && start_reg |-> !corr_apply)
+  else $error("channel %0d took a correction in its START block", channel_reg);
+
+  corr_once_per_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_go && !start_reg && followed |-> corr_apply == expect_apply)
+  else $error("channel %0d correction seq %0d run %0d: applied %0d, the rules say %0d",
+              channel_reg, corr_reg[`CPG_CORR_SEQ], corr_reg[`CPG_CORR_RUN], corr_apply,
+              expect_apply);
+
+  corr_written_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctxa_write && !start_reg && followed |->
+      seen_end == (expect_reg || model_seen[channel_reg]) &&
+      (!seen_end || seq_end == (expect_reg ? corr_reg[`CPG_CORR_SEQ] : model_seq[channel_reg])))
+  else $error("channel %0d stored correction state %0d/%0d is wrong", channel_reg, seen_end,
+              seq_end);
+
+  corr_start_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) ctxa_write && start_reg |-> !seen_end)
+  else $error("channel %0d START kept the correction state of the last run", channel_reg);
+
+endmodule
+
 bind cpg_corr cpg_corr_chk #(.L5_EN(L5_EN)) u_cpg_corr_chk (.*);
 
 bind cpg_corr_lane cpg_corr_lane_chk #(.CH_AW(CH_AW)) u_cpg_corr_lane_chk (.*);
 
 bind cpg_corr_lane_dp cpg_corr_lane_dp_chk u_cpg_corr_lane_dp_chk (.*);
+
+bind cpg_corr_prep cpg_corr_prep_chk #(
+    .NUM_CH(NUM_CH),
+    .CH_AW (CH_AW)
+) u_cpg_corr_prep_chk (.*);
