@@ -1,0 +1,358 @@
+// Formal harness of the correction decision and its write-back in cpg_corr_prep
+`include "cpg_defs.vh"
+`include "cpg_corr_defs.vh"
+
+module cpg_corr_apply_fv #(
+    parameter NUM_CH   = 3,
+    parameter CH_AW    = 2,
+    parameter DUE_SPEC = 0
+) (
+    input clk,
+    input rst_n,
+    input halt,
+
+    input                            begin_valid,
+    input [`CPG_CORR_BLOCK_ID_W-1:0] begin_block,
+    input                            plan_take,
+    input                            ctxb_read_grant,
+
+    // lookup handshakes
+    input                      mbox_req_ready,
+    input                      mbox_rsp_valid,
+    input [    `CPG_CMD_W-1:0] mbox_rsp_data,
+    input                      ctab_req_ready,
+    input                      ctab_rsp_valid,
+    input [   `CPG_CORR_W-1:0] ctab_rsp_data,
+    input                      seg_req_ready,
+    input                      seg_rsp_valid,
+    input                      seg_rsp_present,
+    input [    `CPG_SEG_W-1:0] seg_rsp_data,
+    input                      tcfg_req_ready,
+    input                      tcfg_rsp_valid,
+    input [   `CPG_TCFG_W-1:0] tcfg_rsp_data,
+
+    // the loop writing the followed channel's table entry
+    input                   table_write,
+    input [`CPG_CORR_W-1:0] table_data,
+
+    // followed channel and correction
+    input [    CH_AW-1:0] pick_channel,
+    input [`CPG_SEQ_W-1:0] pick_seq,
+    input [`CPG_RUN_W-1:0] pick_run
+);
+
+  localparam BW = `CPG_BLOCK_W;
+  localparam KEY_W = `CPG_RUN_W + `CPG_SEQ_W;
+
+  wire                            mbox_req_valid;
+  wire [           `CPG_CH_W-1:0] mbox_req_channel;
+  wire                            ctab_req_valid;
+  wire [           `CPG_CH_W-1:0] ctab_req_channel;
+  wire                            seg_req_valid;
+  wire                            tcfg_req_valid;
+  wire                            plan_valid;
+  wire [                     1:0] plan_kind;
+  wire                            plan_start;
+  wire [               CH_AW-1:0] plan_channel;
+  wire [          `CPG_RUN_W-1:0] plan_run;
+  wire [`CPG_CORR_BLOCK_ID_W-1:0] plan_block;
+  wire                            plan_late_corr;
+
+  cpg_corr_prep #(
+      .L5_BAND(0),
+      .NUM_CH (NUM_CH),
+      .CH_BASE(0),
+      .CH_AW  (CH_AW)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .halt                 (halt),
+      .begin_valid          (begin_valid),
+      .begin_block          (begin_block),
+      .mbox_req_valid       (mbox_req_valid),
+      .mbox_req_ready       (mbox_req_ready),
+      .mbox_req_channel     (mbox_req_channel),
+      .mbox_rsp_valid       (mbox_rsp_valid),
+      .mbox_rsp_data        (mbox_rsp_data),
+      .ctab_req_valid       (ctab_req_valid),
+      .ctab_req_ready       (ctab_req_ready),
+      .ctab_req_channel     (ctab_req_channel),
+      .ctab_rsp_valid       (ctab_rsp_valid),
+      .ctab_rsp_data        (ctab_rsp_data),
+      .seg_req_valid        (seg_req_valid),
+      .seg_req_ready        (seg_req_ready),
+      .seg_req_target       (),
+      .seg_rsp_valid        (seg_rsp_valid),
+      .seg_rsp_present      (seg_rsp_present),
+      .seg_rsp_data         (seg_rsp_data),
+      .seg_pop_valid        (),
+      .seg_pop_target       (),
+      .tcfg_req_valid       (tcfg_req_valid),
+      .tcfg_req_ready       (tcfg_req_ready),
+      .tcfg_req_target      (),
+      .tcfg_rsp_valid       (tcfg_rsp_valid),
+      .tcfg_rsp_data        (tcfg_rsp_data),
+      .ctxb_read_req        (),
+      .ctxb_read_channel    (),
+      .ctxb_read_grant      (ctxb_read_grant),
+      .plan_valid           (plan_valid),
+      .plan_take            (plan_take),
+      .plan_kind            (plan_kind),
+      .plan_start           (plan_start),
+      .plan_last            (),
+      .plan_channel         (plan_channel),
+      .plan_global_channel  (),
+      .plan_run             (plan_run),
+      .plan_block           (plan_block),
+      .plan_block_prev      (),
+      .plan_block_next      (),
+      .plan_freq            (),
+      .plan_rate            (),
+      .plan_code_rate       (),
+      .plan_switch_mid      (),
+      .plan_switch_offset   (),
+      .plan_switch_freq     (),
+      .plan_switch_rate     (),
+      .plan_switch_code_rate(),
+      .plan_late_corr       (plan_late_corr),
+      .plan_seg_late        (),
+      .plan_code_len        (),
+      .plan_sec_len         (),
+      .plan_boc             (),
+      .plan_start_ctx       (),
+      .running              (),
+      .run                  (),
+      .cmd_seq              (),
+      .start_late           (),
+      .late_corr_event      (),
+      .seg_late_event       ()
+  );
+
+  // reset in the first cycle, the followed channel and correction chosen then
+  reg                  started_reg = 1'b0;
+  reg [     CH_AW-1:0] channel_reg;
+  reg [     KEY_W-1:0] key_reg;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+    if (!started_reg) begin
+      channel_reg <= pick_channel;
+      key_reg     <= {pick_run, pick_seq};
+    end
+  end
+
+  // lookups in flight, one of each kind at a time
+  reg mbox_wait_reg;
+  reg ctab_wait_reg;
+  reg seg_wait_reg;
+  reg tcfg_wait_reg;
+  reg ctab_followed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mbox_wait_reg <= 1'b0;
+      ctab_wait_reg <= 1'b0;
+      seg_wait_reg  <= 1'b0;
+      tcfg_wait_reg <= 1'b0;
+    end else begin
+      if (mbox_req_valid && mbox_req_ready) mbox_wait_reg <= 1'b1;
+      else if (mbox_rsp_valid) mbox_wait_reg <= 1'b0;
+      if (ctab_req_valid && ctab_req_ready) ctab_wait_reg <= 1'b1;
+      else if (ctab_rsp_valid) ctab_wait_reg <= 1'b0;
+      if (seg_req_valid && seg_req_ready) seg_wait_reg <= 1'b1;
+      else if (seg_rsp_valid) seg_wait_reg <= 1'b0;
+      if (tcfg_req_valid && tcfg_req_ready) tcfg_wait_reg <= 1'b1;
+      else if (tcfg_rsp_valid) tcfg_wait_reg <= 1'b0;
+    end
+  end
+
+  // the followed entry as the loop left it, answered as it was at the grant
+  localparam TABLE_W = 48;
+  reg [TABLE_W-1:0] entry_reg;
+  reg [TABLE_W-1:0] answer_reg;
+  wire entry_holds = entry_reg[KEY_W-1:0] == key_reg;
+  wire write_holds = table_data[KEY_W-1:0] == key_reg;
+  wire hold_starts = table_write && write_holds && !entry_holds;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_reg <= {TABLE_W{1'b0}};
+    end else if (table_write) begin
+      entry_reg <= table_data[TABLE_W-1:0];
+    end
+    if (ctab_req_valid && ctab_req_ready) begin
+      ctab_followed_reg <= ctab_req_channel == {{(`CPG_CH_W - CH_AW) {1'b0}}, channel_reg};
+      answer_reg        <= entry_reg;
+    end
+  end
+
+  always @(*) begin
+    assume (rst_n == started_reg);
+    assume (channel_reg < NUM_CH);
+    if (!rst_n || !mbox_wait_reg) assume (!mbox_rsp_valid);
+    if (!rst_n || !ctab_wait_reg) assume (!ctab_rsp_valid);
+    if (!rst_n || !seg_wait_reg) assume (!seg_rsp_valid);
+    if (!rst_n || !tcfg_wait_reg) assume (!tcfg_rsp_valid);
+    if (ctab_rsp_valid && ctab_followed_reg) begin
+      assume (ctab_rsp_data[TABLE_W-1:0] == answer_reg);
+    end
+  end
+
+  // the decision as the lane makes it
+  wire [`CPG_CORR_W-1:0] corr = u_dut.corr_reg;
+  wire followed = u_dut.channel_reg == channel_reg;
+  wire decide = u_dut.mac_go && followed;
+  wire start_done = (u_dut.state_reg == 4'd2) && u_dut.do_start && !halt && followed;
+  wire write_back = u_dut.ctxa_write && followed;
+  wire applied = plan_valid && plan_take && !halt && followed && plan_kind == `CPG_PLAN_RUN &&
+      u_dut.apply_corr_reg;
+
+  // due rule: the lane's sign test, or b - k zero or negative as a signed number
+  wire [BW-1:0] corr_block = corr[`CPG_CORR_BLOCK];
+  wire [BW-1:0] age = plan_block[BW-1:0] - corr_block;
+  wire [BW-1:0] lead = corr_block - plan_block[BW-1:0];
+  wire due = DUE_SPEC ? (lead[BW-1] || lead == {BW{1'b0}}) : !age[BW-1];
+
+  // the context word of the followed channel as the rules leave it
+  reg                   model_valid_reg;
+  reg                   model_seen_reg;
+  reg  [`CPG_SEQ_W-1:0] model_seq_reg;
+  reg                   expect_reg;
+
+  wire expect_apply = !plan_start && corr[`CPG_CORR_RUN] == plan_run &&
+      (!model_seen_reg || corr[`CPG_CORR_SEQ] != model_seq_reg) && due;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_valid_reg <= 1'b0;
+    end else if (write_back) begin
+      model_valid_reg <= model_valid_reg || plan_start;
+      model_seen_reg  <= !plan_start && (expect_reg || model_seen_reg);
+      if (expect_reg) model_seq_reg <= corr[`CPG_CORR_SEQ];
+    end
+    if (decide) expect_reg <= expect_apply;
+  end
+
+  // the followed channel's turn once its table answer is in
+  wire turn_looked_up = followed && !start_done && !u_dut.start_reg &&
+      u_dut.kind_reg == `CPG_PLAN_RUN && !u_dut.ctab_req_reg && !u_dut.ctab_owed_reg &&
+      (u_dut.state_reg == 4'd3 || u_dut.state_reg == 4'd4 || u_dut.state_reg == 4'd5);
+
+  // the followed channel's turn after its context read, and after its decision
+  wire own_turn = followed && !u_dut.start_reg && u_dut.kind_reg == `CPG_PLAN_RUN;
+  wire turn_read = own_turn && !u_dut.ctxa_read_reg &&
+      (u_dut.state_reg == 4'd3 || u_dut.state_reg == 4'd4 || u_dut.state_reg == 4'd5);
+  wire turn_decided = followed && u_dut.kind_reg == `CPG_PLAN_RUN &&
+      (u_dut.state_reg == 4'd4 || u_dut.state_reg == 4'd5 || u_dut.state_reg == 4'd7);
+  wire [`CPG_CTXA_W-1:0] stored = u_dut.u_ctxa.g_flops.mem_reg[channel_reg];
+
+  // what the lane decided for the followed channel, to compare at the take
+  reg decided_reg;
+  reg decided_key_reg;
+
+  always @(posedge clk) begin
+    if (decide) begin
+      decided_reg     <= u_dut.corr_apply;
+      decided_key_reg <= u_dut.corr_apply && corr[KEY_W-1:0] == key_reg;
+    end
+  end
+
+  // applications of the followed correction in this run while the table holds it
+  reg [1:0] count_reg;
+
+  wire refused = model_seen_reg && model_seq_reg == key_reg[`CPG_SEQ_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || start_done || hold_starts) begin
+      count_reg <= 2'd0;
+    end else if (applied && decided_key_reg && count_reg != 2'd3) begin
+      count_reg <= count_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (decide && !plan_start && model_valid_reg) begin
+        assert (u_dut.corr_apply == expect_apply);
+      end
+      if (decide && u_dut.corr_apply) begin
+        assert (!plan_start);
+        assert (corr[`CPG_CORR_RUN] == plan_run);
+        assert (due);
+        assert (u_dut.corr_late == (age != {BW{1'b0}}));
+      end
+      if (applied) begin
+        assert (u_dut.apply_corr_reg == decided_reg);
+      end
+      if (applied && decided_key_reg) begin
+        assert (count_reg == 2'd0);
+      end
+
+      // once applied and still in the table, the stored state refuses it
+      assert (count_reg <= 2'd1);
+      if (count_reg != 2'd0) assert (model_valid_reg);
+      if (count_reg != 2'd0 && refused && turn_decided) assert (!decided_key_reg);
+      if (count_reg != 2'd0 && !refused) begin
+        if (ctab_wait_reg && ctab_followed_reg) assert (answer_reg[KEY_W-1:0] != key_reg);
+        if (turn_looked_up) assert (corr[KEY_W-1:0] != key_reg);
+        if (turn_decided) assert (!decided_key_reg);
+      end
+      if (count_reg != 2'd0 && entry_holds) begin
+        assert (model_valid_reg && model_seen_reg);
+        assert (model_seq_reg == key_reg[`CPG_SEQ_W-1:0]);
+        assert (u_dut.run_reg[channel_reg] == key_reg[KEY_W-1:`CPG_SEQ_W]);
+        if (ctab_wait_reg && ctab_followed_reg) assert (answer_reg[KEY_W-1:0] == key_reg);
+        if (turn_looked_up) assert (corr[KEY_W-1:0] == key_reg);
+      end
+      // the turn in flight and the stored word, as the induction needs them
+      if (u_dut.running_reg[channel_reg] && !(followed && u_dut.start_reg &&
+          (u_dut.state_reg == 4'd3 || u_dut.state_reg == 4'd4 || u_dut.state_reg == 4'd5))) begin
+        assert (model_valid_reg);
+      end
+      assert (ctab_wait_reg == u_dut.ctab_owed_reg);
+      assert (!(u_dut.ctab_req_reg && u_dut.ctab_owed_reg));
+      assert (u_dut.state_reg <= 4'd8);
+      if (u_dut.state_reg == 4'd3 || u_dut.state_reg == 4'd4 || u_dut.state_reg == 4'd5) begin
+        assert (u_dut.kind_reg == `CPG_PLAN_RUN);
+      end
+      if (u_dut.state_reg == 4'd6) assert (u_dut.kind_reg == `CPG_PLAN_STOP);
+      if (u_dut.ctab_req_reg || u_dut.ctab_owed_reg) begin
+        assert (u_dut.state_reg == 4'd3 || u_dut.state_reg == 4'd8);
+      end
+      if (ctab_wait_reg) assert (ctab_followed_reg == followed);
+      if (model_valid_reg) begin
+        assert (stored[`CPG_CTXA_CORR_SEEN] == model_seen_reg);
+        if (model_seen_reg) assert (stored[`CPG_CTXA_CORR_SEQ] == model_seq_reg);
+      end
+      if (turn_read && model_valid_reg) begin
+        assert (u_dut.corr_seen == model_seen_reg);
+        if (model_seen_reg) assert (u_dut.corr_last_seq == model_seq_reg);
+      end
+      if (turn_decided || (followed && u_dut.state_reg == 4'd3)) begin
+        assert (u_dut.running_reg[channel_reg]);
+        if (u_dut.start_reg) assert (count_reg == 2'd0);
+      end
+      if (turn_decided) begin
+        if (u_dut.start_reg) assert (count_reg == 2'd0);
+        assert (u_dut.apply_corr_reg == decided_reg);
+        if (u_dut.start_reg) assert (!decided_reg);
+        if (decided_key_reg) assert (decided_reg && corr[KEY_W-1:0] == key_reg);
+        if (decided_reg) assert (corr[`CPG_CORR_RUN] == plan_run);
+        if (u_dut.state_reg != 4'd7 && model_valid_reg) assert (expect_reg == decided_reg);
+        if (u_dut.state_reg == 4'd7 && decided_key_reg && model_valid_reg) begin
+          assert (model_seen_reg && model_seq_reg == key_reg[`CPG_SEQ_W-1:0]);
+        end
+      end
+      if (write_back && model_valid_reg && !plan_start) begin
+        assert (u_dut.seen_end == (expect_reg || model_seen_reg));
+        if (u_dut.seen_end) begin
+          assert (u_dut.seq_end == (expect_reg ? corr[`CPG_CORR_SEQ] : model_seq_reg));
+        end
+      end
+      if (write_back && plan_start) begin
+        assert (!u_dut.seen_end);
+      end
+    end
+  end
+
+endmodule
