@@ -322,7 +322,7 @@ class Lane:
             corr = self.visible(case.ctab.get(ch, []), k)
             if (corr is not None and corr["run"] == chan.run and
                     (not chan.corr_seen or corr["seq"] != chan.corr_seq) and
-                    signed(k - corr["block"], 32) >= 0):
+                    signed(corr["block"] - k, 32) <= 0):
                 chan.Fo = signed(chan.Fo + corr["dF"], 64)
                 chan.Ro = signed(chan.Ro + corr["dR"], 64)
                 chan.Gdll = signed(chan.Gdll + corr["dG"], 32)
@@ -794,6 +794,14 @@ def scenario(name, seed):
         case.stop(0, 44, 45, 2)
         case.start(0, 46, 47, 3, 2, base_state(rng))
         case.correction(0, 50, 5, 2, 50, -(1 << 31), -5, -3)
+
+    elif name == "due_wrap":
+        # a correction due 2^31 blocks ahead is due by the sign rule, so it is applied late
+        case.blocks = 10
+        case.sample_cycles = 2
+        case.add_target(0, code_len=1023, g_nom=(1023 << 40) // 2300)
+        case.start(0, 40, 41, 1, 1, base_state(rng))
+        case.correction(0, 43, 1, 1, 43 + (1 << 31), 1 << 33, 12345, 999)
 
     elif name == "late":
         # late START, late correction and late segment

@@ -39,6 +39,12 @@ corr_stale_corr_TOP := tb_corr
 corr_stale_corr_ARGS := +case=$(abspath dv/tests/cases/corr_stale_corr.case)
 corr_stale_corr_SEED := 6
 
+TESTS += corr_due_wrap
+corr_due_wrap_FILES := dv/unit/corr/files.f
+corr_due_wrap_TOP := tb_corr
+corr_due_wrap_ARGS := +case=$(abspath dv/tests/cases/corr_due_wrap.case)
+corr_due_wrap_SEED := 34
+
 TESTS += corr_late
 corr_late_FILES := dv/unit/corr/files.f
 corr_late_TOP := tb_corr
