@@ -424,10 +424,10 @@ module cpg_corr_prep_chk #(
 
   // The stored SEEN and SEQ of each channel as the rules leave them. A channel is
   // followed from the context write of its START, because the RAM holds nothing before.
-  bit                  model_valid[NUM_CH];
-  bit                  model_seen [NUM_CH];
-  logic [`CPG_SEQ_W-1:0] model_seq  [NUM_CH];
-  bit                  expect_reg;
+  bit model_valid[NUM_CH];
+  bit model_seen[NUM_CH];
+  logic [`CPG_SEQ_W-1:0] model_seq[NUM_CH];
+  bit expect_reg;
 
   wire [`CPG_BLOCK_W-1:0] lead = corr_reg[`CPG_CORR_BLOCK] - block_reg[`CPG_BLOCK_W-1:0];
   wire due = lead[`CPG_BLOCK_W-1] || lead == '0;

@@ -17,31 +17,40 @@ module cpg_corr_apply_fv #(
     input                            ctxb_read_grant,
 
     // lookup handshakes
-    input                      mbox_req_ready,
-    input                      mbox_rsp_valid,
-    input [    `CPG_CMD_W-1:0] mbox_rsp_data,
-    input                      ctab_req_ready,
-    input                      ctab_rsp_valid,
-    input [   `CPG_CORR_W-1:0] ctab_rsp_data,
-    input                      seg_req_ready,
-    input                      seg_rsp_valid,
-    input                      seg_rsp_present,
-    input [    `CPG_SEG_W-1:0] seg_rsp_data,
-    input                      tcfg_req_ready,
-    input                      tcfg_rsp_valid,
-    input [   `CPG_TCFG_W-1:0] tcfg_rsp_data,
+    input                   mbox_req_ready,
+    input                   mbox_rsp_valid,
+    input [ `CPG_CMD_W-1:0] mbox_rsp_data,
+    input                   ctab_req_ready,
+    input                   ctab_rsp_valid,
+    input [`CPG_CORR_W-1:0] ctab_rsp_data,
+    input                   seg_req_ready,
+    input                   seg_rsp_valid,
+    input                   seg_rsp_present,
+    input [ `CPG_SEG_W-1:0] seg_rsp_data,
+    input                   tcfg_req_ready,
+    input                   tcfg_rsp_valid,
+    input [`CPG_TCFG_W-1:0] tcfg_rsp_data,
 
     // the loop writing the followed channel's table entry
     input                   table_write,
     input [`CPG_CORR_W-1:0] table_data,
 
     // followed channel and correction
-    input [    CH_AW-1:0] pick_channel,
+    input [     CH_AW-1:0] pick_channel,
     input [`CPG_SEQ_W-1:0] pick_seq,
     input [`CPG_RUN_W-1:0] pick_run
 );
 
   localparam BW = `CPG_BLOCK_W;
+
+  // prep states, as the lane numbers them
+  localparam [3:0] P_DECIDE = 4'd2;
+  localparam [3:0] P_LOOKUP = 4'd3;
+  localparam [3:0] P_MAC = 4'd4;
+  localparam [3:0] P_WRITE = 4'd5;
+  localparam [3:0] P_STOP_READ = 4'd6;
+  localparam [3:0] P_PLAN = 4'd7;
+  localparam [3:0] P_DRAIN = 4'd8;
   localparam KEY_W = `CPG_RUN_W + `CPG_SEQ_W;
 
   wire                            mbox_req_valid;
@@ -129,9 +138,9 @@ module cpg_corr_apply_fv #(
   );
 
   // reset in the first cycle, the followed channel and correction chosen then
-  reg                  started_reg = 1'b0;
-  reg [     CH_AW-1:0] channel_reg;
-  reg [     KEY_W-1:0] key_reg;
+  reg             started_reg = 1'b0;
+  reg [CH_AW-1:0] channel_reg;
+  reg [KEY_W-1:0] key_reg;
 
   always @(posedge clk) begin
     started_reg <= 1'b1;
@@ -202,7 +211,7 @@ module cpg_corr_apply_fv #(
   wire [`CPG_CORR_W-1:0] corr = u_dut.corr_reg;
   wire followed = u_dut.channel_reg == channel_reg;
   wire decide = u_dut.mac_go && followed;
-  wire start_done = (u_dut.state_reg == 4'd2) && u_dut.do_start && !halt && followed;
+  wire start_done = (u_dut.state_reg == P_DECIDE) && u_dut.do_start && !halt && followed;
   wire write_back = u_dut.ctxa_write && followed;
   wire applied = plan_valid && plan_take && !halt && followed && plan_kind == `CPG_PLAN_RUN &&
       u_dut.apply_corr_reg;
@@ -214,10 +223,10 @@ module cpg_corr_apply_fv #(
   wire due = DUE_SPEC ? (lead[BW-1] || lead == {BW{1'b0}}) : !age[BW-1];
 
   // the context word of the followed channel as the rules leave it
-  reg                   model_valid_reg;
-  reg                   model_seen_reg;
-  reg  [`CPG_SEQ_W-1:0] model_seq_reg;
-  reg                   expect_reg;
+  reg model_valid_reg;
+  reg model_seen_reg;
+  reg [`CPG_SEQ_W-1:0] model_seq_reg;
+  reg expect_reg;
 
   wire expect_apply = !plan_start && corr[`CPG_CORR_RUN] == plan_run &&
       (!model_seen_reg || corr[`CPG_CORR_SEQ] != model_seq_reg) && due;
@@ -236,14 +245,14 @@ module cpg_corr_apply_fv #(
   // the followed channel's turn once its table answer is in
   wire turn_looked_up = followed && !start_done && !u_dut.start_reg &&
       u_dut.kind_reg == `CPG_PLAN_RUN && !u_dut.ctab_req_reg && !u_dut.ctab_owed_reg &&
-      (u_dut.state_reg == 4'd3 || u_dut.state_reg == 4'd4 || u_dut.state_reg == 4'd5);
+      (u_dut.state_reg == P_LOOKUP || u_dut.state_reg == P_MAC || u_dut.state_reg == P_WRITE);
 
   // the followed channel's turn after its context read, and after its decision
   wire own_turn = followed && !u_dut.start_reg && u_dut.kind_reg == `CPG_PLAN_RUN;
   wire turn_read = own_turn && !u_dut.ctxa_read_reg &&
-      (u_dut.state_reg == 4'd3 || u_dut.state_reg == 4'd4 || u_dut.state_reg == 4'd5);
+      (u_dut.state_reg == P_LOOKUP || u_dut.state_reg == P_MAC || u_dut.state_reg == P_WRITE);
   wire turn_decided = followed && u_dut.kind_reg == `CPG_PLAN_RUN &&
-      (u_dut.state_reg == 4'd4 || u_dut.state_reg == 4'd5 || u_dut.state_reg == 4'd7);
+      (u_dut.state_reg == P_MAC || u_dut.state_reg == P_WRITE || u_dut.state_reg == P_PLAN);
   wire [`CPG_CTXA_W-1:0] stored = u_dut.u_ctxa.g_flops.mem_reg[channel_reg];
 
   // what the lane decided for the followed channel, to compare at the take
@@ -306,18 +315,18 @@ module cpg_corr_apply_fv #(
       end
       // the turn in flight and the stored word, as the induction needs them
       if (u_dut.running_reg[channel_reg] && !(followed && u_dut.start_reg &&
-          (u_dut.state_reg == 4'd3 || u_dut.state_reg == 4'd4 || u_dut.state_reg == 4'd5))) begin
+          (u_dut.state_reg == P_LOOKUP || u_dut.state_reg == P_MAC || u_dut.state_reg == P_WRITE))) begin
         assert (model_valid_reg);
       end
       assert (ctab_wait_reg == u_dut.ctab_owed_reg);
       assert (!(u_dut.ctab_req_reg && u_dut.ctab_owed_reg));
-      assert (u_dut.state_reg <= 4'd8);
-      if (u_dut.state_reg == 4'd3 || u_dut.state_reg == 4'd4 || u_dut.state_reg == 4'd5) begin
+      assert (u_dut.state_reg <= P_DRAIN);
+      if (u_dut.state_reg == P_LOOKUP || u_dut.state_reg == P_MAC || u_dut.state_reg == P_WRITE) begin
         assert (u_dut.kind_reg == `CPG_PLAN_RUN);
       end
-      if (u_dut.state_reg == 4'd6) assert (u_dut.kind_reg == `CPG_PLAN_STOP);
+      if (u_dut.state_reg == P_STOP_READ) assert (u_dut.kind_reg == `CPG_PLAN_STOP);
       if (u_dut.ctab_req_reg || u_dut.ctab_owed_reg) begin
-        assert (u_dut.state_reg == 4'd3 || u_dut.state_reg == 4'd8);
+        assert (u_dut.state_reg == P_LOOKUP || u_dut.state_reg == P_DRAIN);
       end
       if (ctab_wait_reg) assert (ctab_followed_reg == followed);
       if (model_valid_reg) begin
@@ -328,7 +337,7 @@ module cpg_corr_apply_fv #(
         assert (u_dut.corr_seen == model_seen_reg);
         if (model_seen_reg) assert (u_dut.corr_last_seq == model_seq_reg);
       end
-      if (turn_decided || (followed && u_dut.state_reg == 4'd3)) begin
+      if (turn_decided || (followed && u_dut.state_reg == P_LOOKUP)) begin
         assert (u_dut.running_reg[channel_reg]);
         if (u_dut.start_reg) assert (count_reg == 2'd0);
       end
@@ -338,8 +347,8 @@ module cpg_corr_apply_fv #(
         if (u_dut.start_reg) assert (!decided_reg);
         if (decided_key_reg) assert (decided_reg && corr[KEY_W-1:0] == key_reg);
         if (decided_reg) assert (corr[`CPG_CORR_RUN] == plan_run);
-        if (u_dut.state_reg != 4'd7 && model_valid_reg) assert (expect_reg == decided_reg);
-        if (u_dut.state_reg == 4'd7 && decided_key_reg && model_valid_reg) begin
+        if (u_dut.state_reg != P_PLAN && model_valid_reg) assert (expect_reg == decided_reg);
+        if (u_dut.state_reg == P_PLAN && decided_key_reg && model_valid_reg) begin
           assert (model_seen_reg && model_seq_reg == key_reg[`CPG_SEQ_W-1:0]);
         end
       end
