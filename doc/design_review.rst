@@ -274,3 +274,10 @@ changed the design or its specification.
      - A flop read past the last word gives zeros, and the tile row select has
        a zero slot for every value of its field.
      - ``lib_ram`` (one read in eight past the last word), ``ram_tiles``.
+   * - A correction due exactly 2^31 blocks after the block being prepared is
+       held back, where the correlator's rules call it due and apply it late.
+       The lane tests the sign of the block less the due block.
+     - minor
+     - Not fixed (known issues).
+     - ``corr_due_wrap`` and the ``due`` proof of ``corr_apply``, both listed
+       as known failures.

@@ -697,5 +697,20 @@ assertion in the bound checkers, so the simulation tests check it too.
        26); STOP turns, time breaks and the NCO's wrap arithmetic left out,
        sample counts modulo 4096
 
+   * - ``corr_apply.once``
+     - at every decision the lane applies a correction exactly when the rules
+       say (own run, not seen with this sequence number, due, not in a START
+       block), the late flag is set when it is late, the seen flag and
+       sequence number written back equal the rule, and a correction is
+       applied at most once per run while the table holds it
+     - ``cpg_corr_prep`` with 3 channels, the MAC program cut, lookups,
+       commands, table writes, halts and resets free, unbounded by induction
+       (depth 24)
+   * - ``corr_apply.due``
+     - the same harness with the specification's due rule (the block less
+       the due block, as a signed 32-bit number, zero or negative)
+     - known failure at a difference of exactly 2^31 blocks (see the known
+       issues)
+
 Mutants M013, M016 and M032 are proved equivalent with eqy by the proofs in
 ``dv/formal/mutants``, which build the mutated copy from the table row.
