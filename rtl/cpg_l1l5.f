@@ -62,7 +62,9 @@ cpg_loop_assist.v
 cpg_loop_cn0.v
 cpg_loop_cordic.v
 cpg_loop_ctab.v
+cpg_loop_disc.v
 cpg_loop_divmod.v
+cpg_loop_filter.v
 cpg_loop_intake.v
 cpg_loop_integ.v
 cpg_loop_lindiv.v
@@ -71,6 +73,7 @@ cpg_loop_log.v
 cpg_loop_mult.v
 cpg_loop_regs.v
 cpg_loop_scale.v
+cpg_loop_stats.v
 cpg_meas.v
 cpg_meas_snap.v
 cpg_meas_writer.v

@@ -197,9 +197,9 @@ bind cpg_loop cpg_loop_chk #(
     .rd_done_valid (rd_done_valid),
     .integ_busy    (u_integ.busy_reg),
     .integ_step    (u_integ.step_reg),
-    .cordic_done   (u_integ.cordic_done),
-    .phase_div_done(u_integ.phase_div_done),
-    .code_div_done (u_integ.code_div_done),
+    .cordic_done   (u_integ.u_disc.cordic_done),
+    .phase_div_done(u_integ.u_disc.phase_div_done),
+    .code_div_done (u_integ.u_disc.code_div_done),
     .corr_valid    (u_integ.corr_valid),
     .corr_mode     (u_integ.mode_reg)
 );

@@ -14,6 +14,9 @@
 ../../../rtl/cpg_loop_lock.v
 ../../../rtl/cpg_loop_assist.v
 ../../../rtl/cpg_loop_intake.v
+../../../rtl/cpg_loop_disc.v
+../../../rtl/cpg_loop_stats.v
+../../../rtl/cpg_loop_filter.v
 ../../../rtl/cpg_loop_integ.v
 ../../../rtl/cpg_loop_regs.v
 ../../../rtl/cpg_loop.v
