@@ -77,47 +77,71 @@ module cpg_loop_assist #(
   wire            short = (fetch_state_reg == FETCH_DATA) && rd_done_valid &&
       (rd_done_error || rd_done_count < {3'd0, fetch_count_reg});
 
-  // The intake holds the channel of a lookup from the dump's check on and never
-  // looks up in two cycles in a row. The channel's buffer state is therefore
-  // read a cycle ahead, with that cycle's flush and refill applied, and the
-  // lookup updates the channel through a one-hot select.
+  // A lookup is served in the cycle after its request. The request cycle reads
+  // the channel's state with that cycle's flush and refill applied, and with
+  // the result of a lookup of the same channel being served in that cycle, so
+  // back-to-back lookups and a change of channel between them are both safe.
   wire [IDX_W-1:0] look_slot = lookup_channel[IDX_W-1:0];
   wire look_in_range = (look_slot <= LAST_INDEX);
   wire flush_hit = flush_valid && flush_channel == lookup_channel;
   wire commit_hit = commit && fetch_channel_reg == lookup_channel;
   wire [1:0] count_ahead = look_in_range ? count_reg[look_slot] : 2'd0;
+  wire head_ahead = look_in_range ? head_reg[look_slot] : 1'b0;
   wire [IW-1:0] index_ahead = look_in_range ? index_reg[look_slot] : {IW{1'b0}};
+  reg [NUM_CH-1:0] lookup_select;
+  reg look_valid_reg;
   reg [NUM_CH-1:0] look_select_reg;
+  reg [IDX_W-1:0] look_slot_reg;
+  reg [`CPG_LOOP_SYM_W-1:0] look_symbol_reg;
   reg [1:0] look_count_reg;
   reg look_head_reg;
   reg [IW-1:0] look_index_reg;
-  reg [IW-1:0] look_index_1_reg;
-  reg [IW-1:0] look_index_2_reg;
   integer s;
 
-  always @(posedge clk) begin
+  always @(*) begin
     for (s = 0; s < NUM_CH; s = s + 1) begin
-      look_select_reg[s] <= (lookup_channel == s[CW-1:0]);
+      lookup_select[s] = (lookup_channel == s[CW-1:0]);
     end
-    look_count_reg <= flush_hit ? 2'd0 : count_ahead + (commit_hit ? rd_done_count[1:0] : 2'd0);
-    look_head_reg <= look_in_range ? head_reg[look_slot] : 1'b0;
-    look_index_reg <= flush_hit ? {IW{1'b0}} : index_ahead;
-    look_index_1_reg <= flush_hit ? {{(IW - 1) {1'b0}}, 1'b1} :
-        index_ahead + {{(IW - 1) {1'b0}}, 1'b1};
-    look_index_2_reg <= flush_hit ? {{(IW - 2) {1'b0}}, 2'd2} :
-        index_ahead + {{(IW - 2) {1'b0}}, 2'd2};
   end
 
   // Lookup: drop words older than the symbol's word
-  wire [IW-1:0] word = lookup_symbol[`CPG_LOOP_SYM_W-1:7];
+  wire [IW-1:0] word = look_symbol_reg[`CPG_LOOP_SYM_W-1:7];
   wire [IW-1:0] ahead = word - look_index_reg;
   wire behind = (word < look_index_reg);
   wire [1:0] drop = behind ? 2'd0 :
       (ahead >= {{(IW - 2) {1'b0}}, look_count_reg}) ? look_count_reg : ahead[1:0];
   wire found = !behind && (ahead < {{(IW - 2) {1'b0}}, look_count_reg});
   wire slot = look_head_reg ^ drop[0];
-  wire [IW-1:0] look_index_next = (drop == 2'd2) ? look_index_2_reg :
-      (drop == 2'd1) ? look_index_1_reg : look_index_reg;
+  wire [IW-1:0] index_plus_1 = look_index_reg + {{(IW - 1) {1'b0}}, 1'b1};
+  wire [IW-1:0] index_plus_2 = look_index_reg + {{(IW - 2) {1'b0}}, 2'd2};
+  wire [IW-1:0] look_index_next = (drop == 2'd2) ? index_plus_2 :
+      (drop == 2'd1) ? index_plus_1 : look_index_reg;
+  wire look_same = look_valid_reg && ((look_select_reg & lookup_select) != {NUM_CH{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid_reg <= 1'b0;
+    end else begin
+      look_valid_reg <= lookup_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    look_select_reg <= lookup_select;
+    look_slot_reg   <= look_slot;
+    look_symbol_reg <= lookup_symbol;
+    if (flush_hit) begin
+      look_count_reg <= 2'd0;
+      look_index_reg <= {IW{1'b0}};
+    end else if (look_same) begin
+      look_count_reg <= look_count_reg - drop + (commit_hit ? rd_done_count[1:0] : 2'd0);
+      look_index_reg <= look_index_next;
+    end else begin
+      look_count_reg <= count_ahead + (commit_hit ? rd_done_count[1:0] : 2'd0);
+      look_index_reg <= index_ahead;
+    end
+    look_head_reg <= (look_same && !flush_hit) ? slot : head_ahead;
+  end
 
   integer c;
 
@@ -135,9 +159,9 @@ module cpg_loop_assist #(
           count_reg[c] <= 2'd0;
           index_reg[c] <= {IW{1'b0}};
         end else begin
-          count_reg[c] <= count_reg[c] - ((lookup_valid && look_select_reg[c]) ? drop : 2'd0) +
+          count_reg[c] <= count_reg[c] - ((look_valid_reg && look_select_reg[c]) ? drop : 2'd0) +
               ((commit && fetch_channel_reg == c[CW-1:0]) ? rd_done_count[1:0] : 2'd0);
-          if (lookup_valid && look_select_reg[c]) begin
+          if (look_valid_reg && look_select_reg[c]) begin
             head_reg[c]  <= slot;
             index_reg[c] <= look_index_next;
           end
@@ -238,8 +262,8 @@ module cpg_loop_assist #(
   // Word buffer, two slots per channel
   wire [DW-1:0] read_word;
   reg  [   6:0] bit_index_reg;
-  reg           look_valid_reg;
-  reg           look_found_reg;
+  reg           read_valid_reg;
+  reg           read_found_reg;
   reg           done_reg;
   reg           found_reg;
   reg           bit_reg;
@@ -253,25 +277,25 @@ module cpg_loop_assist #(
       .wr_en  (fetch_state_reg == FETCH_DATA && rd_data_valid),
       .wr_addr({fetch_index, fetch_slot_reg ^ fetch_beat_reg}),
       .wr_data(rd_data),
-      .rd_en  (lookup_valid),
-      .rd_addr({look_slot, slot}),
+      .rd_en  (look_valid_reg),
+      .rd_addr({look_slot_reg, slot}),
       .rd_data(read_word)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      look_valid_reg <= 1'b0;
+      read_valid_reg <= 1'b0;
       done_reg       <= 1'b0;
     end else begin
-      look_valid_reg <= lookup_valid;
-      done_reg       <= look_valid_reg;
+      read_valid_reg <= look_valid_reg;
+      done_reg       <= read_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    bit_index_reg  <= lookup_symbol[6:0];
-    look_found_reg <= found;
-    found_reg      <= look_found_reg;
+    bit_index_reg  <= look_symbol_reg[6:0];
+    read_found_reg <= found;
+    found_reg      <= read_found_reg;
     bit_reg        <= read_word[bit_index_reg];
   end
 

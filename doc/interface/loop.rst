@@ -34,12 +34,12 @@ therefore sees the results of all earlier integrations of that channel, and the
 order of events per channel is exactly the order of its dumps. Dumps of other
 channels flow past.
 
-The intake stage takes a good dump in 22 to 26 cycles (26 when the dump is
+The intake stage takes a good dump in 22 to 27 cycles (27 when the dump is
 wiped and closes an integration) and any other dump in 2 cycles. The
 integration stage takes 48 cycles per integration, and a queue of two
 integrations sits between the stages. The unit therefore sustains one dump per
 64 cycles from any mix of channels and integration lengths. Dumps of one channel
-are a code period apart, far longer than the 75 cycles a dump needs to pass both
+are a code period apart, far longer than the 76 cycles a dump needs to pass both
 stages.
 
 Ports
@@ -227,6 +227,13 @@ the index of the oldest. For an assisted good dump with word index
 1. Buffered words with an index below ``w`` are dropped.
 2. If the oldest remaining word has index ``w``, the dump's sign is bit
    ``q mod 128`` of it. Otherwise the word is missing (underrun).
+
+The intake stage makes this lookup and has its answer three cycles later. The
+buffer serves lookups in the order they are made, at most one per cycle, and
+each lookup sees the drops of all earlier lookups and the words of every
+request completed up to the cycle it was made in. The answer is therefore the
+same whether lookups come in consecutive cycles or not, and for one channel or
+several.
 
 When the channel is not in wipe fallback (see "Wipe-mismatch detector") and the
 sign is known, the dump is wiped. A sign of -1 negates the early, prompt and
