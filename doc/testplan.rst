@@ -351,6 +351,35 @@ missing add up to 2^k at every copy, that sequence numbers rise by one and
 that ``FE_STATS`` pulses once per edge with a copy. Its cover points are a
 release on the ready edge and a lost window.
 
+Assistance buffer
+~~~~~~~~~~~~~~~~~
+
+``tb_loop_assist`` tests ``cpg_loop_assist`` alone against a model of its own
+that keeps, per channel, the stream index of the oldest held word and the
+number of words held. A lookup takes effect in the cycle after it is made and
+is answered three cycles after it. The lookups come in consecutive cycles, on
+the same channel or a new one, and meet refills and flushes of their channel
+in the same cycle. The ring reader answers with random gaps, short answers
+and errors. Every answer (done, found, sign bit) and every ``fetch_error``
+pulse is compared, and the run fails if it saw too few found and missed
+words, back-to-back lookups, or lookups with a refill or a flush in their
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``loop_assist``
+     - 200,000 cycles with a lookup in 60% of them, on seven channels, five
+       of them assisted.
+   * - ``loop_assist_dense``
+     - The same with a lookup in 95% of the cycles.
+
+The bound checker asserts that every lookup is for a channel of the build and
+is answered exactly three cycles later, and covers two lookups in a row.
+
 Acquisition against the floating-point detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -274,3 +274,42 @@ bind cpg_loop_ctab cpg_loop_ctab_chk #(
     .ctab_rsp_valid  (ctab_rsp_valid),
     .ctab_rsp_data   (ctab_rsp_data)
 );
+
+// Assistance lookups: each one answered exactly three cycles later, and only
+// for a channel of the build
+module cpg_loop_assist_chk #(
+    parameter NUM_CH = 24
+) (
+    input                 clk,
+    input                 rst_n,
+    input                 lookup_valid,
+    input [`CPG_CH_W-1:0] lookup_channel,
+    input                 lookup_done
+);
+
+  lookup_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> lookup_channel < NUM_CH)
+  else $error("lookup for channel %0d, past the last one", lookup_channel);
+
+  lookup_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> ##3 lookup_done)
+  else $error("lookup not answered in three cycles");
+
+  lookup_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_done |-> $past(lookup_valid, 3))
+  else $error("lookup answer without a lookup");
+
+  cover_lookup_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_valid ##1 lookup_valid);
+
+endmodule
+
+bind cpg_loop_assist cpg_loop_assist_chk #(
+    .NUM_CH(NUM_CH)
+) u_cpg_loop_assist_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .lookup_valid  (lookup_valid),
+    .lookup_channel(lookup_channel),
+    .lookup_done   (lookup_done)
+);

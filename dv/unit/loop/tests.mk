@@ -100,3 +100,16 @@ loop_mismatch_random_state_FILES := dv/unit/loop/files.f
 loop_mismatch_random_state_TOP := tb_loop
 loop_mismatch_random_state_ARGS := +test=mismatch $(call SIM_RANDOM_START,101,cpg_loop)
 loop_mismatch_random_state_SEED := 16
+
+# The assistance buffer alone, with lookups in any cycle and on any channel
+TESTS += loop_assist
+loop_assist_FILES := dv/unit/loop/assist.f
+loop_assist_TOP := tb_loop_assist
+loop_assist_ARGS := +cycles=200000
+loop_assist_SEED := 17
+
+TESTS += loop_assist_dense
+loop_assist_dense_FILES := dv/unit/loop/assist.f
+loop_assist_dense_TOP := tb_loop_assist
+loop_assist_dense_ARGS := +cycles=200000 +lookup_percent=95
+loop_assist_dense_SEED := 18
