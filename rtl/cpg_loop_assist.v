@@ -78,9 +78,15 @@ module cpg_loop_assist #(
       (rd_done_error || rd_done_count < {3'd0, fetch_count_reg});
 
   // A lookup is served in the cycle after its request. The request cycle reads
-  // the channel's state with that cycle's flush and refill applied, and with
-  // the result of a lookup of the same channel being served in that cycle, so
-  // back-to-back lookups and a change of channel between them are both safe.
+  // the channel's state with that cycle's refill applied, and with the result
+  // of a lookup of the same channel being served in that cycle, so back-to-back
+  // lookups and a change of channel between them are both safe. A flush in the
+  // request cycle arrives late from the register port, so it is only flagged
+  // there. The flagged lookup then finds nothing and leaves the emptied state
+  // as it is.
+  // The new index is the symbol's word when found, the end of the held words
+  // when the word is further on, and unchanged when it is behind. It is a
+  // choice of three values, so no adder sits behind the compare.
   wire [IDX_W-1:0] look_slot = lookup_channel[IDX_W-1:0];
   wire look_in_range = (look_slot <= LAST_INDEX);
   wire flush_hit = flush_valid && flush_channel == lookup_channel;
@@ -88,6 +94,7 @@ module cpg_loop_assist #(
   wire [1:0] count_ahead = look_in_range ? count_reg[look_slot] : 2'd0;
   wire head_ahead = look_in_range ? head_reg[look_slot] : 1'b0;
   wire [IW-1:0] index_ahead = look_in_range ? index_reg[look_slot] : {IW{1'b0}};
+  wire [1:0] commit_words = commit_hit ? rd_done_count[1:0] : 2'd0;
   reg [NUM_CH-1:0] lookup_select;
   reg look_valid_reg;
   reg [NUM_CH-1:0] look_select_reg;
@@ -96,6 +103,7 @@ module cpg_loop_assist #(
   reg [1:0] look_count_reg;
   reg look_head_reg;
   reg [IW-1:0] look_index_reg;
+  reg look_flush_reg;
   integer s;
 
   always @(*) begin
@@ -112,10 +120,9 @@ module cpg_loop_assist #(
       (ahead >= {{(IW - 2) {1'b0}}, look_count_reg}) ? look_count_reg : ahead[1:0];
   wire found = !behind && (ahead < {{(IW - 2) {1'b0}}, look_count_reg});
   wire slot = look_head_reg ^ drop[0];
-  wire [IW-1:0] index_plus_1 = look_index_reg + {{(IW - 1) {1'b0}}, 1'b1};
-  wire [IW-1:0] index_plus_2 = look_index_reg + {{(IW - 2) {1'b0}}, 2'd2};
-  wire [IW-1:0] look_index_next = (drop == 2'd2) ? index_plus_2 :
-      (drop == 2'd1) ? index_plus_1 : look_index_reg;
+  wire [IW-1:0] look_end = look_index_reg + {{(IW - 2) {1'b0}}, look_count_reg};
+  wire [IW-1:0] look_index_next = behind ? look_index_reg : found ? word : look_end;
+  wire look_update = look_valid_reg && !look_flush_reg;
   wire look_same = look_valid_reg && ((look_select_reg & lookup_select) != {NUM_CH{1'b0}});
 
   always @(posedge clk) begin
@@ -130,17 +137,24 @@ module cpg_loop_assist #(
     look_select_reg <= lookup_select;
     look_slot_reg   <= look_slot;
     look_symbol_reg <= lookup_symbol;
-    if (flush_hit) begin
-      look_count_reg <= 2'd0;
+    look_flush_reg  <= flush_hit;
+    if (look_same && look_flush_reg) begin
+      look_count_reg <= commit_words;
       look_index_reg <= {IW{1'b0}};
     end else if (look_same) begin
-      look_count_reg <= look_count_reg - drop + (commit_hit ? rd_done_count[1:0] : 2'd0);
+      look_count_reg <= look_count_reg - drop + commit_words;
       look_index_reg <= look_index_next;
     end else begin
-      look_count_reg <= count_ahead + (commit_hit ? rd_done_count[1:0] : 2'd0);
+      look_count_reg <= count_ahead + commit_words;
       look_index_reg <= index_ahead;
     end
-    look_head_reg <= (look_same && !flush_hit) ? slot : head_ahead;
+
+    // A flush keeps the head, also over a lookup served in its cycle
+    if (look_same) begin
+      look_head_reg <= (flush_hit || look_flush_reg) ? look_head_reg : slot;
+    end else begin
+      look_head_reg <= head_ahead;
+    end
   end
 
   integer c;
@@ -159,9 +173,9 @@ module cpg_loop_assist #(
           count_reg[c] <= 2'd0;
           index_reg[c] <= {IW{1'b0}};
         end else begin
-          count_reg[c] <= count_reg[c] - ((look_valid_reg && look_select_reg[c]) ? drop : 2'd0) +
+          count_reg[c] <= count_reg[c] - ((look_update && look_select_reg[c]) ? drop : 2'd0) +
               ((commit && fetch_channel_reg == c[CW-1:0]) ? rd_done_count[1:0] : 2'd0);
-          if (look_valid_reg && look_select_reg[c]) begin
+          if (look_update && look_select_reg[c]) begin
             head_reg[c]  <= slot;
             index_reg[c] <= look_index_next;
           end
@@ -294,7 +308,7 @@ module cpg_loop_assist #(
 
   always @(posedge clk) begin
     bit_index_reg  <= look_symbol_reg[6:0];
-    read_found_reg <= found;
+    read_found_reg <= found && !look_flush_reg;
     found_reg      <= read_found_reg;
     bit_reg        <= read_word[bit_index_reg];
   end
