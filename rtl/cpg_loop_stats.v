@@ -54,15 +54,22 @@ module cpg_loop_stats (
   reg  [  38:0] ratio_q_reg;
   reg  [  31:0] power_high_reg;
   reg           power_carry_reg;
-  reg           power_noise_reg;
 
   // The noise sum is flagged a step ahead, so that both sums share one adder
-  // with no step compare in front of it
+  // with no step compare in front of it. The flag selects 64 bits, so each
+  // 32-bit half has its own copy, kept apart from synthesis merging.
+  (* keep *)reg           power_noise_low_reg;
+  (* keep *)reg           power_noise_high_reg;
+
   always @(posedge clk) begin
-    power_noise_reg <= (step == 6'd7);
+    power_noise_low_reg  <= (step == 6'd7);
+    power_noise_high_reg <= (step == 6'd7);
   end
 
-  wire [63:0] power_base = power_noise_reg ? power_n_reg : power_p_reg;
+  wire [63:0] power_base = {
+    power_noise_high_reg ? power_n_reg[63:32] : power_p_reg[63:32],
+    power_noise_low_reg ? power_n_reg[31:0] : power_p_reg[31:0]
+  };
   wire [32:0] power_low = {1'b0, power_base[31:0]} + {1'b0, product[31:0]};
   wire [31:0] power_high = power_base[63:32] + product[63:32];
 
