@@ -544,10 +544,14 @@ module cpg_bus_ring #(
       end
 
       default: begin
-        // commits from the reader and the writer
+        // Commits from the reader and the writer. One that names an invalid
+        // ring leaves the table alone, because its index can fall on the row
+        // of another ring.
         word_next[`CPG_RWORD_BUSY] = 1'b0;
         write_next = 1'b1;
-        if (op_resp_reg[1]) begin
+        if (!op_ring_ok_reg) begin
+          write_next = 1'b0;
+        end else if (op_resp_reg[1]) begin
           word_next[`CPG_RWORD_ENABLE] = 1'b0;
           word_next[`CPG_RWORD_STOPPED] = 1'b1;
           word_next[`CPG_RWORD_RESP] = op_resp_reg;

@@ -857,6 +857,10 @@ module cpg_bus_ring_chk #(
     input_ring = !id[7] && id[5:0] < NT;
   endfunction
 
+  function automatic logic valid_ring(input logic [`CPG_RING_W-1:0] id);
+    valid_ring = input_ring(id) || id[7:2] == 6'b100000;
+  endfunction
+
   // table contents as written, and the operation in flight
   logic [         WW-1:0] shadow      [128];
   logic [            2:0] op_code;
@@ -969,6 +973,13 @@ module cpg_bus_ring_chk #(
       (wr_res_valid && wr_res_status == `CPG_TRES_TAKEN && res_code == `CPG_TOP_WR_LOOKUP)
       |-> res_wrote)
   else $error("ring %h taken without reserving its entry", op_ring);
+
+  wire rd_commit_bad = rd_op_valid && rd_op_commit && !valid_ring(rd_op_ring);
+  wire wr_commit_bad = wr_op_valid && wr_op_commit && !valid_ring(wr_op_ring);
+
+  ring_commit_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_commit_bad && !wr_commit_bad)
+  else $error("commit of an invalid ring: reader %h, writer %h", rd_op_ring, wr_op_ring);
 
   ring_stop_reported :
   assert property (@(posedge clk) disable iff (!rst_n) ring_stop_valid == stop_due)

@@ -7,7 +7,8 @@
 # an enabled, idle ring that is not stopped, so after a stop nothing is taken
 # or committed until software enables the ring again. Register writes keep
 # BUSY and move the hardware pointer only while the ring is disabled and idle.
-# The entry keeps HEAD and TAIL below SIZE.
+# The entry keeps HEAD and TAIL below SIZE, and a commit in the table never
+# names an invalid ring.
 # The reader and the writer are assumed to commit only a ring they hold a taken
 # transfer of. The reader's transfers proof shows, without a bound, that each
 # commit belongs to a taken request whose beats have all arrived. The writer's

@@ -413,4 +413,11 @@ module cpg_bus_ring_fv (
     end
   end
 
+  // a commit in the table never names an invalid ring
+  wire table_commit = (|u_dut.stage_reg) &&
+      (u_dut.op_code_reg == `CPG_TOP_RD_COMMIT || u_dut.op_code_reg == `CPG_TOP_WR_COMMIT);
+
+  commit_ring_valid :
+  assert property (@(posedge clk) !rst_n || !table_commit || u_dut.op_ring_ok_reg);
+
 endmodule
