@@ -351,6 +351,42 @@ missing add up to 2^k at every copy, that sequence numbers rise by one and
 that ``FE_STATS`` pulses once per edge with a copy. Its cover points are a
 release on the ready edge and a lost window.
 
+PPS_EN next to a kept second
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A second that the look-ahead found while ``PPS_EN`` was clear is handed over
+only if the live count of the previous cycle was below its count.
+``time_pps_enable_edge`` and ``time_pps_enable_edge_l1`` stop the count stream
+one count short of such a second, then place the write request that sets
+``PPS_EN`` and the second's count on chosen cycles, with the count from three
+cycles ahead of the request to two cycles after it. The second must fire when
+the count comes with the request or later, and not otherwise.
+
+The hand-over was guarded twice, by its own count compare and by a drop of
+the kept second once the count was reached. Each guard was removed alone in a
+copy of ``cpg_time_pps.v`` and every time test was run against it, with
+``make mutants MUTANT_TABLE=T MUTANT_UNITS=U`` and a table ``T`` under
+``build/`` that holds one row per removal and test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Guard removed
+     - Tests that fail
+     - Tests that pass
+   * - count compare of the hand-over
+     - ``time_pps_enable_edge``, ``time_pps_enable_edge_l1`` (the count one
+       cycle ahead of the request fires the second)
+     - the other 14
+   * - drop once the count was reached
+     - none
+     - all 16
+
+No case can tell the drop apart, as the PPS section of the time base
+specification explains, so it was removed from the RTL. Against the RTL without it, removing the count compare
+also fails ``time_pps_enable`` and ``time_pps_enable_l1``, and the other 12
+time tests pass.
+
 Acquisition against the floating-point detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -69,15 +69,15 @@ module cpg_time_pps (
   wire                       rebase;
   wire                       crossed;
   wire                       handover;
-  wire                       reached;
 
   assign rebase = ahead_changed & ahead_stepped & change_is_set;
   assign crossed = ahead_changed & !rebase & ahead_valid & (ahead_sec > base_reg);
 
   // A pending second is judged against the live count of the previous cycle,
   // because the 64-bit compare is registered. The cycle after a new target is
-  // captured the compare still holds the old target, so it is skipped.
-  assign reached = pending_reg & !target_new_reg & !short_reg;
+  // captured the compare still holds the old target, so it is skipped. Once
+  // the live count has reached the second it stays pending but can never be
+  // handed over, because the live count only grows until a restart clears it.
   assign handover = pending_reg & !target_new_reg & short_reg & pps_enable & !wait_reg & !rebase & !crossed;
 
   always @(posedge clk) begin
@@ -102,7 +102,7 @@ module cpg_time_pps (
         pending_reg <= 1'b0;
       end else if (crossed) begin
         pending_reg <= !pps_enable;
-      end else if (handover | reached) begin
+      end else if (handover) begin
         pending_reg <= 1'b0;
       end
 

@@ -133,11 +133,21 @@ seconds are still tracked. The first pulse after ``PPS_EN`` is set again is
 for the next second that ``T`` reaches. The look-ahead may already have found
 that second while ``PPS_EN`` was clear. It is then kept and handed to the fe
 side when ``PPS_EN`` is set, provided the live count one cycle earlier was
-still below the second's count, and it is dropped once the live count reaches
-that count, on a set and on a restart. When ``PPS_EN`` is set only a few counts
-before the second, the target can reach the fe side after its count, and the
-pulse fires late with the late flag, as for any late target. A pulse already
-handed to the fe side when ``PPS_EN`` is cleared still fires and is reported.
+still below the second's count. A set and a restart drop it. When ``PPS_EN``
+is set only a few counts before the second, the target can reach the fe side
+after its count, and the pulse fires late with the late flag, as for any late
+target. A pulse already handed to the fe side when ``PPS_EN`` is cleared still
+fires and is reported.
+
+The live count of a cycle is the last count that arrived on ``count`` before
+that cycle, and a ``TIME_CTRL`` write takes effect in the cycle after its
+request. So a kept second is handed over when the write request that sets
+``PPS_EN`` comes in the same cycle as the second's count or earlier. With the
+count one cycle ahead of the write request, the second is not fired.
+
+A kept second needs no separate drop once the live count has reached it. The
+live count only grows until a restart, so the condition above can't hold for
+that second again, and the next second found, a set or a restart replaces it.
 
 Events
 ------

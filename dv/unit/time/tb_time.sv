@@ -183,6 +183,10 @@ module tb_time #(
   bit stream_known = 1'b0;
   bit l1_pending = 1'b0;
   longint l1_pending_index;
+  bit hold_stream = 1'b0;
+  longint hold_count = 0;
+  bit step_now = 1'b0;
+  wire stream_held = hold_stream && next_count >= hold_count;
 
   always @(posedge clk) begin
     count_valid <= 1'b0;
@@ -196,8 +200,9 @@ module tb_time #(
     end
     if (!rst_n) begin
       stream_known = 1'b0;
-    end else if (streaming && $urandom_range(99) < density) begin
+    end else if (streaming && (step_now || (!stream_held && $urandom_range(99) < density))) begin
       bit init;
+      step_now = 1'b0;
       init = !stream_known || restart_request;
       if (restart_request) begin
         next_count = restart_count;
@@ -647,6 +652,73 @@ module tb_time #(
     if (pulses_requested != 2) fail($sformatf("%0d pulses requested, expected 2", pulses_requested));
   endtask
 
+  // PPS_EN set within a cycle of a pending second's count. The stream stops
+  // short of the second, and the write request and the count are then placed
+  // on chosen cycles, the count `lead` cycles after the write request.
+  task automatic enable_edge_case(input int lead, input longint k);
+    longint n_set, n_pps;
+    logic [127:0] t_set;
+    int write_at, step_at;
+    bit answered;
+    reg_write(8'h00, 32'h0);
+    n_set = live + 4500;
+    t_set = k * SECOND - 128'd9000 * ONE + 128'd5;
+    time_set(n_set, t_set, -32'sd20000);
+    n_pps = crossing(n_set, t_set, rate_word(-32'sd20000), k);
+    hold_count = n_pps;
+    hold_stream = 1'b1;
+    wait_count(n_pps - 1);
+    repeat (64) @(posedge clk);
+    if (request_counts.size() != 0) fail($sformatf("lead %0d: PPS request while PPS_EN was clear", lead));
+
+    // write request sampled at the edge after negedge write_at, the count at
+    // the edge after negedge step_at + 1
+    write_at = 4;
+    step_at  = write_at + lead - 1;
+    answered = 1'b0;
+    for (int t = 0; t <= write_at + 8; t++) begin
+      @(negedge clk);
+      reg_req_valid = (t == write_at);
+      reg_req_write = 1'b1;
+      reg_req_addr  = BASE;
+      reg_req_wdata = 32'h2;
+      if (t == step_at) step_now = 1'b1;
+      if (reg_rsp_valid) begin
+        answered = 1'b1;
+        if (reg_rsp_error) fail($sformatf("lead %0d: TIME_CTRL write refused", lead));
+      end
+    end
+    if (!answered) fail($sformatf("lead %0d: TIME_CTRL write not answered", lead));
+    if (live != n_pps) fail($sformatf("lead %0d: live count %0d, expected %0d", lead, live, n_pps));
+
+    // the fe side takes the target while the count stands at the second
+    repeat (64) @(posedge clk);
+    hold_stream = 1'b0;
+    wait_count(n_pps + 300);
+    if (lead >= 0) begin
+      check_pulses();
+    end else begin
+      if (expected_pulses.size() != 1 || expected_pulses[0].count != n_pps)
+        fail($sformatf("lead %0d: model has %0d pulses, expected one at %0d", lead,
+                       expected_pulses.size(), n_pps));
+      expected_pulses.delete();
+      if (request_counts.size() != 0) begin
+        fail($sformatf("lead %0d: PPS request at %0d for a second already reached", lead,
+                       request_counts[0]));
+        request_counts.delete();
+      end
+    end
+    $display("lead %0d: second %0d at %0d, %0d pulses checked", lead, k, n_pps, pulses_checked);
+  endtask
+
+  task automatic test_pps_enable_edge();
+    start_stream(100);
+    reg_write(8'h60, 32'd1234);
+    for (int lead = -3; lead <= 2; lead++) enable_edge_case(lead, 600 + longint'(lead));
+    if (pulses_checked != 3) fail($sformatf("%0d pulses checked, expected 3", pulses_checked));
+    if (pulses_requested != 3) fail($sformatf("%0d pulses requested, expected 3", pulses_requested));
+  endtask
+
   // events are tagged a little behind the live count, as the crossing does
   task automatic test_events();
     longint tags[$];
@@ -715,6 +787,7 @@ module tb_time #(
       "break": test_break();
       "pps": test_pps();
       "pps_enable": test_pps_enable();
+      "pps_enable_edge": test_pps_enable_edge();
       "events": test_events();
       "snapshot": test_snapshot();
       default: fail($sformatf("unknown test %s", test));

@@ -85,3 +85,15 @@ time_pps_enable_l1_FILES := dv/unit/time/files.f
 time_pps_enable_l1_TOP := tb_time_l1
 time_pps_enable_l1_ARGS := +test=pps_enable
 time_pps_enable_l1_SEED := 14
+
+TESTS += time_pps_enable_edge
+time_pps_enable_edge_FILES := dv/unit/time/files.f
+time_pps_enable_edge_TOP := tb_time
+time_pps_enable_edge_ARGS := +test=pps_enable_edge
+time_pps_enable_edge_SEED := 15
+
+TESTS += time_pps_enable_edge_l1
+time_pps_enable_edge_l1_FILES := dv/unit/time/files.f
+time_pps_enable_edge_l1_TOP := tb_time_l1
+time_pps_enable_edge_l1_ARGS := +test=pps_enable_edge
+time_pps_enable_edge_l1_SEED := 16
