@@ -707,7 +707,8 @@ assertion in the bound checkers, so the simulation tests check it too.
      - the followed client's bursts continue its request at the next address
        of the current part (the entry at ``HEAD``, then ``BASE`` after the
        ring's end)
-     - bounded at depth 14
+     - one client of four followed, full 36-bit addresses, unbounded
+       (k-induction, depth 2)
    * - ``bus_ring.table``
      - every write of an entry comes from an operation on its ring; a commit
        without error moves ``TAIL`` or ``HEAD`` with wrap at ``SIZE`` and

@@ -8,8 +8,10 @@
 # invariants that tie the harness queues to the issue queue, the address
 # generator, the tracker and the commit queue.
 # addr: the followed client's bursts start at the next address of the current
-# part (HEAD's entry, then BASE after the ring's end). Bounded at depth 14,
-# because the induction with the 36-bit address invariants did not finish.
+# part (HEAD's entry, then BASE after the ring's end). Unbounded, by
+# k-induction at depth 2, with the transfers invariants and those that tie
+# the followed client's next address and base to the issue queue and the
+# address generator.
 # Left out everywhere: the done pulse and count to the client, refused and
 # zero requests, and the fairness of the lookup arbitration.
 [tasks]
@@ -21,13 +23,13 @@ addr
 bursts: mode prove
 transfers: mode prove
 transfers: depth 2
-addr: mode bmc
-addr: depth 14
+addr: mode prove
+addr: depth 2
 
 [engines]
 bursts: abc pdr
 transfers: smtbmc yices
-addr: abc bmc3
+addr: smtbmc bitwuzla
 
 [script]
 bursts: read_slang --top cpg_bus_rd_fv -I . -G CHECK_DATA=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_rd.v cpg_bus_rd_fv.sv
