@@ -695,7 +695,7 @@ assertion in the bound checkers, so the simulation tests check it too.
    * - ``bus_wr.commit``
      - a record commits after the responses of all its beats and carries any
        error to the ring table
-     - records of 1 to 4 beats, bounded at depth 14
+     - records up to 40 beats, unbounded (k-induction, depth 3)
    * - ``bus_rd.transfers``
      - every burst belongs to one request and stays within one part of it,
        each beat reaches the client of its burst one cycle later with its
@@ -715,7 +715,7 @@ assertion in the bound checkers, so the simulation tests check it too.
        clears ``BUSY``; a commit with an error stops the ring and keeps both
        pointers; a lookup reserves only an enabled, idle, unstopped ring;
        register writes move a pointer only while the ring is disabled and
-       idle
+       idle; no commit in the table names an invalid ring
      - one table entry followed, unbounded (k-induction, depth 4)
    * - ``tables`` (ctab, mbox)
      - one grant at a time to a lane that asks, one answer per grant, the

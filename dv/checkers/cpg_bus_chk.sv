@@ -437,7 +437,19 @@ module cpg_bus_wr_chk (
     input                                           w_ready,
     input                                           w_last,
     input                                           b_valid,
-    input [                                    1:0] b_resp
+    input [                                    1:0] b_resp,
+
+    // record state: beats still to cut, bursts loaded and answered, commits
+    input [                `CPG_NUM_WR_CLIENTS-1:0] active,
+    input [`CPG_NUM_WR_CLIENTS*`CPG_WR_BEATS_W-1:0] left,
+    input [                `CPG_NUM_WR_CLIENTS-1:0] error,
+    input                                           burst_load,
+    input                                           burst_load_client,
+    input [                                    4:0] burst_load_beats,
+    input                                           response_take,
+    input [                                    1:0] response_burst,
+    input                                           commit_queued,
+    input                                           commit_queued_client
 );
 
   localparam NC = `CPG_NUM_WR_CLIENTS;
@@ -456,10 +468,21 @@ module cpg_bus_wr_chk (
   int            commit_client;
   int            head;
 
+  // beats of the bursts loaded and not yet answered, per client
+  int            in_flight      [NC];
+  int            head_beats;
+  int            head_client;
+  int            record_left    [NC];
+
   always_comb begin
     commit_client = 0;
     for (int c = NC - 1; c >= 0; c--) begin
       if (rec_open[c] && rec_ring[c] == op_ring) commit_client = c;
+    end
+    head_beats  = (burst_beats.size() > 0) ? burst_beats[0] : 0;
+    head_client = (burst_client.size() > 0) ? burst_client[0] : 0;
+    for (int c = 0; c < NC; c++) begin
+      record_left[c] = active[c] ? int'(left[c*BW+:BW]) : 0;
     end
   end
 
@@ -469,8 +492,12 @@ module cpg_bus_wr_chk (
       burst_client.delete();
       burst_beats.delete();
       beats_in_burst = 0;
-      for (int c = 0; c < NC; c++) rec_open[c] <= 1'b0;
+      for (int c = 0; c < NC; c++) begin
+        rec_open[c] <= 1'b0;
+        in_flight[c] = 0;
+      end
     end else begin
+      if (burst_load) in_flight[burst_load_client] += int'(burst_load_beats);
       for (int c = 0; c < NC; c++) begin
         if (wr_data_valid[c] && wr_data_ready[c]) beat_client.push_back(c);
         if (wr_req_ready[c] && wr_req_accept[c]) begin
@@ -492,6 +519,7 @@ module cpg_bus_wr_chk (
       end
       if (b_valid && burst_client.size() > 0) begin
         head = burst_client.pop_front();
+        in_flight[head] -= burst_beats[0];
         rec_acked[head] <= rec_acked[head] + burst_beats.pop_front();
         if (b_resp[1]) rec_error[head] <= 1'b1;
       end
@@ -513,6 +541,44 @@ module cpg_bus_wr_chk (
   response_after_data :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> burst_client.size() > 0)
   else $error("write response with no burst whose data is complete");
+
+  // Invariants that close the commit proof by induction: the beats of a
+  // record are answered, in flight or still to cut, a response ends its
+  // record exactly when its client has no other burst and cuts no more, and
+  // a record waits for its commit with nothing in flight.
+  genvar g;
+
+  generate
+    for (g = 0; g < NC; g = g + 1) begin : g_record
+      record_beats_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rec_open[g] |-> rec_acked[g] + in_flight[g] + record_left[g] == rec_beats[g])
+      else
+        $error(
+            "client %0d: %0d beats answered, %0d in flight, %0d to cut, record of %0d",
+            g,
+            rec_acked[g],
+            in_flight[g],
+            record_left[g],
+            rec_beats[g]
+        );
+
+      record_error_kept :
+      assert property (@(posedge clk) disable iff (!rst_n) rec_open[g] |-> error[g] == rec_error[g])
+      else $error("client %0d: error flag %0d, responses say %0d", g, error[g], rec_error[g]);
+    end
+  endgenerate
+
+  response_ends_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      response_take |-> int'(response_burst[1]) == head_client && response_burst[0] ==
+      (in_flight[head_client] == head_beats && !active[head_client]))
+  else $error("response to client %0d marked end %0d", response_burst[1], response_burst[0]);
+
+  commit_nothing_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_queued |-> !active[commit_queued_client] && in_flight[commit_queued_client] == 0)
+  else $error("client %0d queued for its commit with beats still in flight", commit_queued_client);
 
 endmodule
 
@@ -540,24 +606,34 @@ bind cpg_bus_axil cpg_bus_axil_chk u_cpg_bus_axil_chk (
 );
 
 bind cpg_bus_wr cpg_bus_wr_chk u_cpg_bus_wr_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .wr_req_ready (wr_req_ready),
-    .wr_req_accept(wr_req_accept),
-    .wr_req_ring  (wr_req_ring),
-    .wr_req_beats (wr_req_beats),
-    .wr_data_valid(wr_data_valid),
-    .wr_data_ready(wr_data_ready),
-    .op_valid     (op_valid),
-    .op_ready     (op_ready),
-    .op_commit    (op_commit),
-    .op_ring      (op_ring),
-    .op_resp      (op_resp),
-    .w_valid      (w_valid),
-    .w_ready      (w_ready),
-    .w_last       (w_last),
-    .b_valid      (b_valid),
-    .b_resp       (b_resp)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .wr_req_ready        (wr_req_ready),
+    .wr_req_accept       (wr_req_accept),
+    .wr_req_ring         (wr_req_ring),
+    .wr_req_beats        (wr_req_beats),
+    .wr_data_valid       (wr_data_valid),
+    .wr_data_ready       (wr_data_ready),
+    .op_valid            (op_valid),
+    .op_ready            (op_ready),
+    .op_commit           (op_commit),
+    .op_ring             (op_ring),
+    .op_resp             (op_resp),
+    .w_valid             (w_valid),
+    .w_ready             (w_ready),
+    .w_last              (w_last),
+    .b_valid             (b_valid),
+    .b_resp              (b_resp),
+    .active              (active_reg),
+    .left                ({ctx_rem_reg[1], ctx_rem_reg[0]}),
+    .error               (ctx_error_reg),
+    .burst_load          (aw_load),
+    .burst_load_client   (burst_client),
+    .burst_load_beats    (len),
+    .response_take       (b_take),
+    .response_burst      (track_out),
+    .commit_queued       (commit_valid),
+    .commit_queued_client(commit_client)
 );
 
 // DMA reader: each burst continues its request at the next address of the

@@ -11,10 +11,8 @@
 # names an invalid ring.
 # The reader and the writer are assumed to commit only a ring they hold a taken
 # transfer of. The reader's transfers proof shows, without a bound, that each
-# commit belongs to a taken request whose beats have all arrived. The writer's
-# commit proof shows the same for records and their write responses, but only
-# to its depth, so TAIL moving only after every response of its record is
-# proved here for the table and bounded for the writer.
+# commit belongs to a taken request whose beats have all arrived, and the
+# writer's commit proof shows the same for records and their write responses.
 # Left out: register read data, lookup addresses, burst splits and the L1/L5
 # table size. Unbounded, by k-induction at depth 4.
 [tasks]

@@ -4,8 +4,11 @@
 # with invariants that tie the harness queues to the order queue, the write
 # buffer and the response tracker.
 # commit: a record commits once, after the responses of all its beats, with
-# the error of any of them. Records of 1 to 4 beats, bounded at depth 14,
-# which does not cover every interleaving of the two clients.
+# the error of any of them, for records of up to 40 beats. Unbounded, by
+# k-induction at depth 3 with the data invariants and invariants that add up
+# each client's beats answered, in flight and still to cut, tie the tracker's
+# record-end flags and the commit queue to them, and keep the table port and
+# the error flags consistent with the harness records.
 # Data values other than the client tag in bit 0 and the address arithmetic
 # past the 4 KB check are left out.
 [tasks]
@@ -17,18 +20,18 @@ commit commit_group
 bursts: mode prove
 data: mode prove
 data: depth 6
-commit: mode bmc
-commit: depth 14
+commit: mode prove
+commit: depth 3
 
 [engines]
 bursts: abc pdr
 data: smtbmc yices
-commit: abc bmc3
+commit: smtbmc bitwuzla
 
 [script]
 bursts: read_slang --top cpg_bus_wr_fv -I . -G CHECK_DATA=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_wr.v cpg_bus_wr_fv.sv
 data_group: read_slang --top cpg_bus_wr_fv -I . -G CHECK_BURSTS=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_wr.v cpg_bus_wr_fv.sv
-commit_group: read_slang --top cpg_bus_wr_fv -I . -G MAX_BEATS=4 -G CHECK_BURSTS=0 -G CHECK_DATA=0 cpg_fifo_sync.v cpg_bus_wr.v cpg_bus_wr_fv.sv
+commit_group: read_slang --top cpg_bus_wr_fv -I . -G CHECK_BURSTS=0 -G CHECK_DATA=0 cpg_fifo_sync.v cpg_bus_wr.v cpg_bus_wr_fv.sv
 prep -top cpg_bus_wr_fv
 
 [files]

@@ -131,6 +131,7 @@ module cpg_bus_wr_fv #(
 
   always @(*) begin
     if (!op_open_reg || (op_valid && op_ready)) assume (!res_valid);
+    if (!op_valid) assume (!op_ready);
   end
 
   // bursts presented on AW, in order, with their lengths
@@ -233,8 +234,8 @@ module cpg_bus_wr_fv #(
 
   // The queue of bursts on AW is, in order, the bursts whose last beat waits
   // in the write buffer and then the order queue, less a burst loaded in the
-  // previous cycle and not yet seen on AW. These invariants make the data
-  // proof close by induction.
+  // previous cycle and not yet seen on AW. These invariants make the data and
+  // commit proofs close by induction.
   wire [2:0] order_count = u_dut.u_order.count_reg;
   wire [1:0] order_rd = u_dut.u_order.rd_ptr_reg;
   wire [1:0] order_wr = u_dut.u_order.wr_ptr_reg;
@@ -257,7 +258,7 @@ module cpg_bus_wr_fv #(
   integer j;
 
   always @(posedge clk) begin
-    if (rst_n && CHECK_DATA) begin
+    if (rst_n && (CHECK_DATA || CHECK_COMMIT)) begin
       assert (order_count <= 3'd4 && order_wr == order_rd + order_count[1:0]);
       assert (wbuf_count <= 2'd2 && wbuf_wr == (wbuf_rd ^ wbuf_count[0]));
       assert (len_wr_reg == len_rd_reg + len_level_reg[2:0]);
@@ -292,6 +293,155 @@ module cpg_bus_wr_fv #(
       if (wbuf_count == 2 && !older_last) assert (wbuf_newer[0] == wbuf_older[0]);
       if (open_buffered != 0) assert (newest_client == order_head[ORDER_W-1]);
       if (beat_reg != 0 && ends_buffered == 0) assert (burst_client_reg == order_head[ORDER_W-1]);
+    end
+  end
+
+  // Bursts taken and not yet answered, oldest first, as {client, length - 1}:
+  // those waiting for their response, those whose last beat is in the write
+  // buffer, then the order queue. Per client, their beats, the beats still to
+  // be cut into bursts and the beats answered add up to the record.
+  localparam SW = 16;
+
+  wire [1:0] commit_count = u_dut.u_commit.count_reg;
+  wire commit_rd = u_dut.u_commit.rd_ptr_reg;
+  wire commit_wr = u_dut.u_commit.wr_ptr_reg;
+  wire commit_older = u_dut.u_commit.mem_reg[commit_rd];
+  wire commit_newer = u_dut.u_commit.mem_reg[!commit_rd];
+  wire port_lookup = (u_dut.port_valid_reg || u_dut.port_wait_reg) && !u_dut.port_commit_reg;
+  wire port_commit_valid = u_dut.port_valid_reg && u_dut.port_commit_reg;
+  wire port_commit_wait = u_dut.port_wait_reg && u_dut.port_commit_reg;
+
+  reg [4:0] open_burst[0:3];
+  reg [1:0] track_slot[0:3];
+  reg [2:0] end_index;
+  reg [2:0] order_index;
+  reg [3:0] youngest;
+  reg [NC-1:0] in_commit;
+  reg [2:0] burst_count[0:NC-1];
+  reg [SW-1:0] open_beats[0:NC-1];
+  integer n, m;
+
+  always @(*) begin
+    for (n = 0; n < 4; n = n + 1) begin
+      end_index = n[2:0] - done_level_reg[2:0];
+      order_index = end_index - ends_buffered;
+      track_slot[n] = u_dut.u_track.mem_reg[track_rd+n[1:0]];
+      if (n < done_level_reg) begin
+        open_burst[n] = done_q_reg[done_rd_reg+n[2:0]];
+      end else if (end_index < ends_buffered) begin
+        open_burst[n] = {
+          (end_index == 0 && older_last) ? wbuf_older[0] : wbuf_newer[0],
+          len_q_reg[len_rd_reg+end_index]
+        };
+      end else begin
+        open_burst[n] = u_dut.u_order.mem_reg[order_rd+order_index[1:0]];
+      end
+    end
+    for (n = 0; n < 4; n = n + 1) begin
+      youngest[n] = 1'b1;
+      for (m = n + 1; m < 4; m = m + 1) begin
+        if (m < track_count && open_burst[m][4] == open_burst[n][4]) youngest[n] = 1'b0;
+      end
+    end
+    for (m = 0; m < NC; m = m + 1) begin
+      burst_count[m] = 3'd0;
+      open_beats[m]  = {SW{1'b0}};
+      for (n = 0; n < 4; n = n + 1) begin
+        if (n < track_count && open_burst[n][4] == m[0]) begin
+          burst_count[m] = burst_count[m] + 3'd1;
+          open_beats[m]  = open_beats[m] + {{(SW - 4) {1'b0}}, open_burst[n][3:0]} + 1'b1;
+        end
+      end
+      in_commit[m] = (commit_count != 0 && commit_older == m[0]) ||
+          (commit_count == 2 && commit_newer == m[0]);
+    end
+  end
+
+  wire [NC-1:0] record_taken = wr_req_ready & wr_req_accept;
+
+  always @(posedge clk) begin
+    if (rst_n && CHECK_COMMIT) begin
+      // table port and queues
+      assert (op_open_reg == u_dut.port_wait_reg);
+      assert (!(u_dut.port_valid_reg && u_dut.port_wait_reg));
+      assert (done_wr_reg == done_rd_reg + done_level_reg[2:0]);
+      assert (commit_count <= 2'd2 && commit_wr == (commit_rd ^ commit_count[0]));
+      if (commit_count == 2) assert (commit_older != commit_newer);
+
+      // responses arrive in burst order, and a burst ends its record exactly
+      // when it is its client's last one and the client cuts no more
+      for (j = 0; j < 4; j = j + 1) begin
+        if (j < track_count) begin
+          assert (track_slot[j][1] == open_burst[j][4]);
+          assert (track_slot[j][0] == (youngest[j] && !u_dut.active_reg[open_burst[j][4]]));
+        end
+      end
+
+      for (c = 0; c < NC; c = c + 1) begin
+        // DUT state of a record only while the harness has it open
+        if (u_dut.active_reg[c] || burst_count[c] != 0 || in_commit[c] ||
+            (port_commit_valid && u_dut.port_client_reg == c[0])) begin
+          assert (rec_open_reg[c] || record_taken[c]);
+        end
+        if (rec_open_reg[c] || record_taken[c] ||
+            (port_commit_wait && u_dut.port_client_reg == c[0])) begin
+          assert (u_dut.client_busy_reg[c]);
+        end
+        if (u_dut.ctx_error_reg[c]) begin
+          assert (rec_open_reg[c] || (port_commit_wait && u_dut.port_client_reg == c[0]));
+          assert (u_dut.ctx_resp_reg[c][1]);
+        end
+        if (u_dut.active_reg[c]) begin
+          assert (u_dut.ctx_rem_reg[c] != 0 && u_dut.ctx_rem_reg[c] <= MAX_BEATS);
+        end
+
+        assert (req_ring_reg[c*RW+RW-1] == c[0]);
+
+        // a record just taken has nothing cut yet
+        if (record_taken[c]) begin
+          assert (!rec_open_reg[c] && u_dut.active_reg[c] && burst_count[c] == 0);
+          assert (u_dut.ctx_rem_reg[c] == req_beats_reg[c*BW+:BW]);
+          assert (!u_dut.ctx_error_reg[c] && !in_commit[c]);
+          assert (u_dut.ctx_ring_reg[c][RW-1] == c[0]);
+        end
+
+        // beats answered, in flight and still to cut make up the record
+        if (rec_open_reg[c]) begin
+          assert (rec_beats_reg[c] != 0 && rec_beats_reg[c] <= MAX_BEATS);
+          assert ({{(SW - BW) {1'b0}}, acked_reg[c]} + open_beats[c] +
+              (u_dut.active_reg[c] ? {{(SW - BW) {1'b0}}, u_dut.ctx_rem_reg[c]} : {SW{1'b0}}) ==
+              {{(SW - BW) {1'b0}}, rec_beats_reg[c]});
+          assert (u_dut.ctx_error_reg[c] == rec_error_reg[c]);
+          assert (u_dut.ctx_ring_reg[c][RW-1] == c[0]);
+        end
+
+        // a record queued for its commit has nothing left in flight
+        if (in_commit[c] || (port_commit_valid && u_dut.port_client_reg == c[0])) begin
+          assert (!u_dut.active_reg[c] && burst_count[c] == 0);
+        end
+      end
+
+      if (port_commit_wait) begin
+        assert (!rec_open_reg[u_dut.port_client_reg] && !record_taken[u_dut.port_client_reg]);
+        assert (!u_dut.active_reg[u_dut.port_client_reg] && !in_commit[u_dut.port_client_reg]);
+        assert (burst_count[u_dut.port_client_reg] == 0);
+      end
+      if (port_commit_valid) begin
+        assert (!in_commit[u_dut.port_client_reg]);
+        assert (u_dut.port_ring_reg[RW-1] == u_dut.port_client_reg);
+        assert (u_dut.port_resp_reg[1] == u_dut.ctx_error_reg[u_dut.port_client_reg]);
+      end
+
+      // a lookup in flight is for a client that waits and has no record
+      if (port_lookup) begin
+        assert (req_wait_reg[u_dut.port_client_reg] && u_dut.client_busy_reg[u_dut.port_client_reg]);
+        assert (u_dut.port_beats_reg == req_beats_reg[u_dut.port_client_reg*BW+:BW]);
+        assert (u_dut.port_ring_reg == req_ring_reg[u_dut.port_client_reg*RW+:RW]);
+        assert (!rec_open_reg[u_dut.port_client_reg] && !record_taken[u_dut.port_client_reg]);
+        assert (!u_dut.active_reg[u_dut.port_client_reg] && !in_commit[u_dut.port_client_reg]);
+        assert (burst_count[u_dut.port_client_reg] == 0 &&
+            !u_dut.ctx_error_reg[u_dut.port_client_reg]);
+      end
     end
   end
 
