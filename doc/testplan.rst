@@ -383,9 +383,9 @@ copy of ``cpg_time_pps.v`` and every time test was run against it, with
      - all 16
 
 No case can tell the drop apart, as the PPS section of the time base
-specification explains, so it was removed from the RTL. Against the RTL without it, removing the count compare
-also fails ``time_pps_enable`` and ``time_pps_enable_l1``, and the other 12
-time tests pass.
+specification explains, so it was removed from the RTL. Against the RTL
+without it, removing the count compare also fails ``time_pps_enable`` and
+``time_pps_enable_l1``, and the other 12 time tests pass.
 
 Acquisition against the floating-point detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

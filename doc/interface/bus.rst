@@ -495,10 +495,10 @@ Every ring-table access is one atomic read-modify-write of the ring's table
 entry. That holds for a register read or write, the table lookup that takes a
 DMA request, and the update at the end of a transfer. An update only follows a
 taken lookup, so it always names a ring of the build. The table still checks
-the ring id and writes nothing for an id the build does not have. The table serves these
-one at a time in the order it grants them, round-robin between the register
-slave, the reader and the writer. Software can't see that order, so it is free,
-and the outcomes are:
+the ring id and writes nothing for an id the build does not have. The table
+serves these one at a time in the order it grants them, round-robin between
+the register slave, the reader and the writer. Software can't see that order,
+so it is free, and the outcomes are:
 
 .. list-table::
    :header-rows: 1
