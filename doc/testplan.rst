@@ -380,6 +380,42 @@ cycle.
 The bound checker asserts that every lookup is for a channel of the build and
 is answered exactly three cycles later, and covers two lookups in a row.
 
+PPS_EN next to a kept second
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A second that the look-ahead found while ``PPS_EN`` was clear is handed over
+only if the live count of the previous cycle was below its count.
+``time_pps_enable_edge`` and ``time_pps_enable_edge_l1`` stop the count stream
+one count short of such a second, then place the write request that sets
+``PPS_EN`` and the second's count on chosen cycles, with the count from three
+cycles ahead of the request to two cycles after it. The second must fire when
+the count comes with the request or later, and not otherwise.
+
+The hand-over was guarded twice, by its own count compare and by a drop of
+the kept second once the count was reached. Each guard was removed alone in a
+copy of ``cpg_time_pps.v`` and every time test was run against it, with
+``make mutants MUTANT_TABLE=T MUTANT_UNITS=U`` and a table ``T`` under
+``build/`` that holds one row per removal and test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Guard removed
+     - Tests that fail
+     - Tests that pass
+   * - count compare of the hand-over
+     - ``time_pps_enable_edge``, ``time_pps_enable_edge_l1`` (the count one
+       cycle ahead of the request fires the second)
+     - the other 14
+   * - drop once the count was reached
+     - none
+     - all 16
+
+No case can tell the drop apart, as the PPS section of the time base
+specification explains, so it was removed from the RTL. Against the RTL
+without it, removing the count compare also fails ``time_pps_enable`` and
+``time_pps_enable_l1``, and the other 12 time tests pass.
+
 Acquisition against the floating-point detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -688,7 +724,7 @@ assertion in the bound checkers, so the simulation tests check it too.
    * - ``bus_wr.commit``
      - a record commits after the responses of all its beats and carries any
        error to the ring table
-     - records of 1 to 4 beats, bounded at depth 14
+     - records up to 40 beats, unbounded (k-induction, depth 3)
    * - ``bus_rd.transfers``
      - every burst belongs to one request and stays within one part of it,
        each beat reaches the client of its burst one cycle later with its
@@ -700,14 +736,15 @@ assertion in the bound checkers, so the simulation tests check it too.
      - the followed client's bursts continue its request at the next address
        of the current part (the entry at ``HEAD``, then ``BASE`` after the
        ring's end)
-     - bounded at depth 14
+     - one client of four followed, full 36-bit addresses, unbounded
+       (k-induction, depth 2)
    * - ``bus_ring.table``
      - every write of an entry comes from an operation on its ring; a commit
        without error moves ``TAIL`` or ``HEAD`` with wrap at ``SIZE`` and
        clears ``BUSY``; a commit with an error stops the ring and keeps both
        pointers; a lookup reserves only an enabled, idle, unstopped ring;
        register writes move a pointer only while the ring is disabled and
-       idle
+       idle; no commit in the table names an invalid ring
      - one table entry followed, unbounded (k-induction, depth 4)
    * - ``tables`` (ctab, mbox)
      - one grant at a time to a lane that asks, one answer per grant, the
