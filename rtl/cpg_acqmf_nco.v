@@ -77,7 +77,7 @@ module cpg_acqmf_nco (
   localparam CW = `CPG_CHIP_W;
   localparam XW = `CPG_SEC_INDEX_W;
 
-  `include "cpg_acqmf_add.vh"
+  `include "cpg_gen_add.vh"
   localparam WA = `CPG_CODE_WORD_ADDR_W;
 
   localparam [3:0] E_IDLE = 4'd0;
@@ -169,11 +169,9 @@ module cpg_acqmf_nco (
   wire [63:0] aid_wide = {{(64 - AW) {aid_term[AW-1]}}, aid_term};
   wire [63:0] nom_wide = {{(64 - GW) {1'b0}}, code_nom};
   wire [63:0] seg_wide = {{32{code_seg_next_reg[31]}}, code_seg_next_reg};
-  wire [63:0] aid_save = aid_wide ^ nom_wide ^ seg_wide;
-  wire [62:0] aid_majority = (aid_wide[62:0] & nom_wide[62:0]) | (aid_wide[62:0] & seg_wide[62:0]) |
-      (nom_wide[62:0] & seg_wide[62:0]);
+  wire [127:0] aid_pair = save_carry(aid_wide, nom_wide, seg_wide);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [64:0] aided_sum = add_split(aid_save, {aid_majority, 1'b0}, 1'b0);
+  wire [63:0] aided_sum = add_split(aid_pair[63:0], aid_pair[127:64], 1'b0);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [GW-1:0] aided_rate = aided_sum[GW-1:0];
 
@@ -284,7 +282,7 @@ module cpg_acqmf_nco (
   wire window_ok = (&word_ok_reg) && (sec_none || (&sec_ok_reg));
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [64:0] back_sum = add_split(
+  wire [63:0] back_sum = add_split(
       {
         {(64 - `CPG_CODE_FRAC_W) {1'b0}}, code_frac
       },

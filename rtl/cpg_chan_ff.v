@@ -78,7 +78,7 @@ module cpg_chan_ff #(
   localparam [BW-1:0] ONE_BLOCK = 1;
   localparam [BW-1:0] TWO_BLOCKS = 2;
 
-  `include "cpg_chan_ff_add.vh"
+  `include "cpg_gen_add.vh"
 
   // answer codes, after the refusal codes of channel control
   localparam [3:0] REASON_NONE = 4'd0;

@@ -35,7 +35,7 @@ module cpg_chan_ff_acc (
   localparam XW = `CPG_CHIP_W + `CPG_CODE_FRAC_W;
   localparam SW = `CPG_SEC_INDEX_W;
 
-  `include "cpg_chan_ff_add.vh"
+  `include "cpg_gen_add.vh"
 
   // carrier phase
   reg [HALF-1:0] low_reg;

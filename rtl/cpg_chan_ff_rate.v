@@ -31,7 +31,7 @@ module cpg_chan_ff_rate #(
   localparam FW = `CPG_FREQ_W;
   localparam DEPTH = 7;
 
-  `include "cpg_chan_ff_add.vh"
+  `include "cpg_gen_add.vh"
 
   reg [DEPTH-1:0] valid_reg;
   reg [DEPTH*TAG_W-1:0] tag_reg;

@@ -43,7 +43,7 @@ module cpg_chan_ff_seg (
   localparam FW = `CPG_FREQ_W;
   localparam RW = `CPG_RATE_W;
 
-  `include "cpg_chan_ff_add.vh"
+  `include "cpg_gen_add.vh"
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_LOOKUP = 3'd1;

@@ -1,4 +1,4 @@
-// Carry-select add for the handover engine's modules, included in their bodies
+// Carry-select add and carry-save step, included in module bodies
 
 // The upper half is formed for both carries out of the lower one, so no carry
 // runs through all 64 bits.
