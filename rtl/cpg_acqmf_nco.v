@@ -178,10 +178,11 @@ module cpg_acqmf_nco (
   // Code start half a step back: C_S - floor(G / 2), borrowing from the chip
   // and, at chip 0, from the period, secondary index and symbol position
   reg [`CPG_CODE_FRAC_W-1:0] back_frac_reg;
-  reg [CW-1:0] back_chip_reg;
-  reg [`CPG_PERIOD_W-1:0] back_period_reg;
-  reg [XW-1:0] back_sec_reg;
+  reg back_borrow_reg;
   reg back_wrap_reg;
+  wire [CW-1:0] back_chip;
+  wire [`CPG_PERIOD_W-1:0] back_period;
+  wire [XW-1:0] back_sec;
 
   // NCOs
   reg nco_load;
@@ -233,9 +234,9 @@ module cpg_acqmf_nco (
       .sec_len     (sec_len),
       .load        (nco_load),
       .load_frac   (back_frac_reg),
-      .load_chip   (back_chip_reg),
-      .load_period (back_period_reg),
-      .load_sec    (back_sec_reg),
+      .load_chip   (back_chip),
+      .load_period (back_period),
+      .load_sec    (back_sec),
       .load_rate   (code_rate_reg),
       .advance     (advance),
       .switch_valid(switch_now),
@@ -295,16 +296,22 @@ module cpg_acqmf_nco (
   wire back_epoch = back_borrow && (code_chip == {CW{1'b0}});
   wire [XW-1:0] back_sec_last = sec_len[XW-1:0] - 1'b1;
 
+  // The borrow is registered in E_INIT_BACK and the chip, period and secondary
+  // index are chosen from it in E_LOAD, because the 41-bit difference leaves
+  // no time for the choice in its own cycle. The search constants hold.
   always @(posedge clk) begin
     if (state_reg == E_INIT_BACK) begin
-      back_frac_reg <= back_diff[`CPG_CODE_FRAC_W-1:0];
-      back_chip_reg <= !back_borrow ? code_chip : (back_epoch ? code_len - 1'b1 : code_chip - 1'b1);
-      back_period_reg <= back_epoch ? code_period - 1'b1 : code_period;
-      back_sec_reg    <= (!back_epoch || sec_none) ? code_sec :
-          ((code_sec == {XW{1'b0}}) ? back_sec_last : code_sec - 1'b1);
-      back_wrap_reg <= back_epoch;
+      back_frac_reg   <= back_diff[`CPG_CODE_FRAC_W-1:0];
+      back_borrow_reg <= back_borrow;
+      back_wrap_reg   <= back_epoch;
     end
   end
+
+  assign back_chip = !back_borrow_reg ? code_chip :
+      (back_wrap_reg ? code_len - 1'b1 : code_chip - 1'b1);
+  assign back_period = back_wrap_reg ? code_period - 1'b1 : code_period;
+  assign back_sec = (!back_wrap_reg || sec_none) ? code_sec :
+      ((code_sec == {XW{1'b0}}) ? back_sec_last : code_sec - 1'b1);
 
   // assistance word in use
   reg [127:0] assist_word_reg;
@@ -486,6 +493,19 @@ module cpg_acqmf_nco (
       {2'b00, rate_o_step_reg[31:0]};
   wire [32:0] carrier_low_sum = {1'b0, carrier_freq[31:0]} + {1'b0, rate_step_reg[31:0]};
 
+  // The jerk step of the prediction rate is added ahead in two registered
+  // halves. The rate and jerk hold from E_LOAD or E_EV_GO until the next
+  // E_EV_CALC, at least five cycles later, so the sum is ready by then.
+  reg [32:0] jerk_low_reg;
+  reg [31:0] jerk_high_reg;
+
+  always @(posedge clk) begin
+    jerk_low_reg  <= {1'b0, rate_p_reg[31:0]} + {1'b0, jerk_reg};
+    jerk_high_reg <= rate_p_reg[FW-1:32] + {32{jerk_reg[31]}} + {31'd0, jerk_low_reg[32]};
+  end
+
+  wire [FW-1:0] rate_p_jerk = {jerk_high_reg, jerk_low_reg[31:0]};
+
   // The rate sum is split into registered halves, with the upper half taken in
   // the multiply state that follows. Nothing reads rate_next_reg before then.
   wire [FW-1:0] rate_p_scaled = {{8{rate_p_next_reg[FW-1]}}, rate_p_next_reg[FW-1:8]};
@@ -536,7 +556,7 @@ module cpg_acqmf_nco (
           jerk_next_reg     <= seg_data[`CPG_SEG_JERK];
           code_seg_next_reg <= seg_data[`CPG_SEG_CODE];
         end else begin
-          rate_p_next_reg <= next_block ? rate_p_reg + {{32{jerk_reg[31]}}, jerk_reg} : rate_p_reg;
+          rate_p_next_reg <= next_block ? rate_p_jerk : rate_p_reg;
           jerk_next_reg <= jerk_reg;
           code_seg_next_reg <= code_seg_reg;
         end
