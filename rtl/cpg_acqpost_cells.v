@@ -122,10 +122,10 @@ module cpg_acqpost_cells (
   reg [12:0] s2_addr_reg;
   reg [1:0] s2_offset_reg;
   reg [6:0] s2_nc_word_reg;
-  reg [31:0] s2_ic_reg[0:3];
-  reg [31:0] s2_qs_reg[0:3];
-  reg [31:0] s2_qc_reg[0:3];
-  reg [31:0] s2_is_reg[0:3];
+  reg [47:0] s2_ic_reg[0:3];
+  reg [47:0] s2_qs_reg[0:3];
+  reg [47:0] s2_qc_reg[0:3];
+  reg [47:0] s2_is_reg[0:3];
   reg [127:0] s2_coh_reg;
 
   integer c;
@@ -137,6 +137,22 @@ module cpg_acqpost_cells (
   wire [15:0] sin_copy = ~s1_sin_n_reg;
   wire [31:0] cos_pair = {cos_copy, s1_cos_reg};
   wire [31:0] sin_pair = {sin_copy, s1_sin_reg};
+
+  // A product is kept as two partial products, by the twiddle's signed upper
+  // byte and by its unsigned lower byte, and stage 3 adds them into the
+  // rotated sum. A whole 16 x 16 product with the twiddle's fan-out does not
+  // fit in one cycle.
+  function [47:0] split_product;
+    input [15:0] part;
+    input [15:0] twiddle;
+    reg [23:0] high;
+    reg [23:0] low;
+    begin
+      high = $signed(part) * $signed(twiddle[15:8]);
+      low = $signed(part) * $signed({1'b0, twiddle[7:0]});
+      split_product = {high, low};
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -153,10 +169,10 @@ module cpg_acqpost_cells (
     s2_nc_word_reg <= s1_nc_word_reg;
     s2_coh_reg     <= coh_rdata;
     for (c = 0; c < 4; c = c + 1) begin
-      s2_ic_reg[c] <= $signed(ps_rdata[32*c+:16]) * $signed(cos_pair[16*(c>>1)+:16]);
-      s2_qs_reg[c] <= $signed(ps_rdata[32*c+16+:16]) * $signed(sin_pair[16*(c>>1)+:16]);
-      s2_qc_reg[c] <= $signed(ps_rdata[32*c+16+:16]) * $signed(cos_pair[16*(c>>1)+:16]);
-      s2_is_reg[c] <= $signed(ps_rdata[32*c+:16]) * $signed(sin_pair[16*(c>>1)+:16]);
+      s2_ic_reg[c] <= split_product(ps_rdata[32*c+:16], cos_pair[16*(c>>1)+:16]);
+      s2_qs_reg[c] <= split_product(ps_rdata[32*c+16+:16], sin_pair[16*(c>>1)+:16]);
+      s2_qc_reg[c] <= split_product(ps_rdata[32*c+16+:16], cos_pair[16*(c>>1)+:16]);
+      s2_is_reg[c] <= split_product(ps_rdata[32*c+:16], sin_pair[16*(c>>1)+:16]);
     end
   end
 
@@ -193,16 +209,28 @@ module cpg_acqpost_cells (
     end
   end
 
-  // (a +/- b + 2^13) >>> 14, a and b products of 16-bit values. The low bits
-  // of the sums below are shifted out by design.
+  // (a +/- b + 2^13) >>> 14, a and b products of 16-bit values in their two
+  // partial products. The low bits of the sums below are shifted out by design.
   // verilator lint_off UNUSEDSIGNAL
   function [18:0] rotate_sum;
-    input [31:0] a;
-    input [31:0] b;
+    input [47:0] a;
+    input [47:0] b;
     input subtract;
+    reg [32:0] a_high;
+    reg [32:0] a_low;
+    reg [32:0] b_high;
+    reg [32:0] b_low;
     reg [32:0] total;
     begin
-      total = {a[31], a} + (subtract ? -{b[31], b} : {b[31], b}) + 33'h2000;
+      a_high = {a[47], a[47:24], 8'd0};
+      a_low  = {{9{a[23]}}, a[23:0]};
+      b_high = {b[47], b[47:24], 8'd0};
+      b_low  = {{9{b[23]}}, b[23:0]};
+      if (subtract) begin
+        total = a_high + a_low - b_high - b_low + 33'h2000;
+      end else begin
+        total = a_high + a_low + b_high + b_low + 33'h2000;
+      end
       rotate_sum = total[32:14];
     end
   endfunction
