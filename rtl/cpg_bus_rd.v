@@ -72,14 +72,10 @@ module cpg_bus_rd (
   reg  [     NW-1:0] done_count_reg  [0:NC-1];
 
   // table port
-  reg                port_valid_reg;
-  reg                port_wait_reg;
-  reg                port_commit_reg;
-  reg  [     CW-1:0] port_client_reg;
-  reg  [     RW-1:0] port_ring_reg;
-  reg  [     NW-1:0] port_count_reg;
-  reg  [        1:0] port_resp_reg;
-  reg  [     CW-1:0] last_client_reg;
+  wire               port_free;
+  wire [     CW-1:0] port_client;
+  wire [        1:0] commit_resp;
+  wire [     CW-1:0] last_client;
 
   // address generator
   reg                gen_active_reg;
@@ -121,7 +117,6 @@ module cpg_bus_rd (
   wire [     NC-1:0] eligible;
   reg                pick_valid;
   reg  [     CW-1:0] pick;
-  wire               port_free;
 
   genvar gi;
   integer i;
@@ -132,18 +127,17 @@ module cpg_bus_rd (
     end
   endgenerate
 
-  assign eligible  = rd_req_valid & ~client_busy_reg & ~wait_reg & ~rd_req_ready;
-  assign port_free = ~port_valid_reg & ~port_wait_reg;
+  assign eligible = rd_req_valid & ~client_busy_reg & ~wait_reg & ~rd_req_ready;
 
   // round-robin after the last client served
   reg [CW-1:0] candidate;
 
   always @(*) begin
     pick_valid = 1'b0;
-    pick       = last_client_reg;
-    candidate  = last_client_reg;
+    pick       = last_client;
+    candidate  = last_client;
     for (i = NC; i >= 1; i = i - 1) begin
-      candidate = last_client_reg + i[CW-1:0];
+      candidate = last_client + i[CW-1:0];
       if (eligible[candidate]) begin
         pick_valid = 1'b1;
         pick       = candidate;
@@ -152,57 +146,41 @@ module cpg_bus_rd (
   end
 
   // table port
-  assign op_valid   = port_valid_reg;
-  assign op_commit  = port_commit_reg;
-  assign op_ring    = port_ring_reg;
-  assign op_count   = port_count_reg;
-  assign op_resp    = port_resp_reg;
-  assign commit_pop = port_free & commit_valid;
+  assign commit_resp = ctx_error_reg[commit_client] ? ctx_resp_reg[commit_client] :
+      `CPG_AXI_RESP_OKAY;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      port_valid_reg  <= 1'b0;
-      port_wait_reg   <= 1'b0;
-      last_client_reg <= {CW{1'b0}};
-    end else begin
-      if (port_free && (commit_valid || pick_valid)) begin
-        port_valid_reg <= 1'b1;
-      end else if (op_ready) begin
-        port_valid_reg <= 1'b0;
-      end
-      if (op_ready) begin
-        port_wait_reg <= 1'b1;
-      end else if (res_valid) begin
-        port_wait_reg <= 1'b0;
-      end
-      if (port_free && !commit_valid && pick_valid) begin
-        last_client_reg <= pick;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (port_free) begin
-      if (commit_valid) begin
-        port_commit_reg <= 1'b1;
-        port_client_reg <= commit_client;
-        port_ring_reg <= ctx_ring_reg[commit_client];
-        port_count_reg <= ctx_count_reg[commit_client];
-        port_resp_reg   <= ctx_error_reg[commit_client] ? ctx_resp_reg[commit_client] :
-            `CPG_AXI_RESP_OKAY;
-      end else begin
-        port_commit_reg <= 1'b0;
-        port_client_reg <= pick;
-        port_ring_reg   <= rd_req_ring[pick*RW+:RW];
-        port_count_reg  <= rd_req_count[pick*NW+:NW];
-        port_resp_reg   <= `CPG_AXI_RESP_OKAY;
-      end
-    end
-  end
+  cpg_bus_ring_port #(
+      .CW(CW),
+      .RW(RW),
+      .SW(NW)
+  ) u_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pick_valid   (pick_valid),
+      .pick         (pick),
+      .pick_ring    (rd_req_ring[pick*RW+:RW]),
+      .pick_size    (rd_req_count[pick*NW+:NW]),
+      .commit_valid (commit_valid),
+      .commit_client(commit_client),
+      .commit_ring  (ctx_ring_reg[commit_client]),
+      .commit_size  (ctx_count_reg[commit_client]),
+      .commit_resp  (commit_resp),
+      .commit_pop   (commit_pop),
+      .free         (port_free),
+      .last_client  (last_client),
+      .op_valid     (op_valid),
+      .op_ready     (op_ready),
+      .op_commit    (op_commit),
+      .op_client    (port_client),
+      .op_ring      (op_ring),
+      .op_size      (op_count),
+      .op_resp      (op_resp),
+      .res_valid    (res_valid)
+  );
 
   // client handshakes and completions
-  assign issue_push = res_valid & ~port_commit_reg & (res_status == `CPG_TRES_TAKEN);
-  assign issue_in   = {port_client_reg, res_addr, res_first_beats, res_second_beats, res_base};
+  assign issue_push = res_valid & ~op_commit & (res_status == `CPG_TRES_TAKEN);
+  assign issue_in   = {port_client, res_addr, res_first_beats, res_second_beats, res_base};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -225,18 +203,18 @@ module cpg_bus_rd (
         client_busy_reg[pick] <= 1'b1;
       end
 
-      if (res_valid && !port_commit_reg) begin
+      if (res_valid && !op_commit) begin
         case (res_status)
           `CPG_TRES_BUSY: begin
-            client_busy_reg[port_client_reg] <= 1'b0;
-            wait_reg[port_client_reg]        <= 1'b1;
+            client_busy_reg[port_client] <= 1'b0;
+            wait_reg[port_client]        <= 1'b1;
           end
           `CPG_TRES_TAKEN: begin
-            rd_req_ready[port_client_reg] <= 1'b1;
+            rd_req_ready[port_client] <= 1'b1;
           end
           default: begin
-            rd_req_ready[port_client_reg]  <= 1'b1;
-            zero_done_reg[port_client_reg] <= 1'b1;
+            rd_req_ready[port_client]  <= 1'b1;
+            zero_done_reg[port_client] <= 1'b1;
           end
         endcase
       end
@@ -247,10 +225,10 @@ module cpg_bus_rd (
         end
       end
 
-      if (res_valid && port_commit_reg) begin
-        rd_done_valid[port_client_reg]   <= 1'b1;
-        client_busy_reg[port_client_reg] <= 1'b0;
-        ctx_error_reg[port_client_reg]   <= 1'b0;
+      if (res_valid && op_commit) begin
+        rd_done_valid[port_client]   <= 1'b1;
+        client_busy_reg[port_client] <= 1'b0;
+        ctx_error_reg[port_client]   <= 1'b0;
       end
 
       // first error response of a request
@@ -261,15 +239,15 @@ module cpg_bus_rd (
   end
 
   always @(posedge clk) begin
-    if (res_valid && !port_commit_reg) begin
-      ctx_ring_reg[port_client_reg]   <= port_ring_reg;
-      ctx_count_reg[port_client_reg]  <= res_count;
-      done_count_reg[port_client_reg] <= {NW{1'b0}};
-      rd_done_error[port_client_reg]  <= res_error;
+    if (res_valid && !op_commit) begin
+      ctx_ring_reg[port_client]   <= op_ring;
+      ctx_count_reg[port_client]  <= res_count;
+      done_count_reg[port_client] <= {NW{1'b0}};
+      rd_done_error[port_client]  <= res_error;
     end
-    if (res_valid && port_commit_reg) begin
-      done_count_reg[port_client_reg] <= ctx_count_reg[port_client_reg];
-      rd_done_error[port_client_reg]  <= ctx_error_reg[port_client_reg];
+    if (res_valid && op_commit) begin
+      done_count_reg[port_client] <= ctx_count_reg[port_client];
+      rd_done_error[port_client]  <= ctx_error_reg[port_client];
     end
     if (r_take && r_resp[1] && !ctx_error_reg[track_out[TRACK_W-1:1]]) begin
       ctx_resp_reg[track_out[TRACK_W-1:1]] <= r_resp;

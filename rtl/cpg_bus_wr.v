@@ -72,14 +72,10 @@ module cpg_bus_wr (
   reg  [        1:0] ctx_resp_reg      [0:NC-1];
 
   // table port
-  reg                port_valid_reg;
-  reg                port_wait_reg;
-  reg                port_commit_reg;
-  reg  [     CW-1:0] port_client_reg;
-  reg  [     RW-1:0] port_ring_reg;
-  reg  [     BW-1:0] port_beats_reg;
-  reg  [        1:0] port_resp_reg;
-  reg  [     CW-1:0] last_client_reg;
+  wire               port_free;
+  wire [     CW-1:0] port_client;
+  wire [        1:0] commit_resp;
+  wire [     CW-1:0] last_client;
 
   // burst scheduler and data path
   reg  [     CW-1:0] last_burst_reg;
@@ -88,7 +84,6 @@ module cpg_bus_wr (
   wire [     NC-1:0] eligible;
   reg                pick_valid;
   reg  [     CW-1:0] pick;
-  wire               port_free;
 
   wire               commit_push;
   wire               commit_valid;
@@ -118,69 +113,52 @@ module cpg_bus_wr (
   wire [        1:0] commit_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign eligible  = wr_req_valid & ~client_busy_reg & ~wait_reg & ~wr_req_ready;
-  assign port_free = ~port_valid_reg & ~port_wait_reg;
+  assign eligible = wr_req_valid & ~client_busy_reg & ~wait_reg & ~wr_req_ready;
 
   // round-robin after the last client served
   always @(*) begin
     pick_valid = 1'b0;
-    pick       = last_client_reg;
-    if (eligible[~last_client_reg]) begin
+    pick       = last_client;
+    if (eligible[~last_client]) begin
       pick_valid = 1'b1;
-      pick       = ~last_client_reg;
-    end else if (eligible[last_client_reg]) begin
+      pick       = ~last_client;
+    end else if (eligible[last_client]) begin
       pick_valid = 1'b1;
     end
   end
 
   // table port
-  assign op_valid   = port_valid_reg;
-  assign op_commit  = port_commit_reg;
-  assign op_ring    = port_ring_reg;
-  assign op_beats   = port_beats_reg;
-  assign op_resp    = port_resp_reg;
-  assign commit_pop = port_free & commit_valid;
+  assign commit_resp = ctx_error_reg[commit_client] ? ctx_resp_reg[commit_client] :
+      `CPG_AXI_RESP_OKAY;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      port_valid_reg  <= 1'b0;
-      port_wait_reg   <= 1'b0;
-      last_client_reg <= {CW{1'b0}};
-    end else begin
-      if (port_free && (commit_valid || pick_valid)) begin
-        port_valid_reg <= 1'b1;
-      end else if (op_ready) begin
-        port_valid_reg <= 1'b0;
-      end
-      if (op_ready) begin
-        port_wait_reg <= 1'b1;
-      end else if (res_valid) begin
-        port_wait_reg <= 1'b0;
-      end
-      if (port_free && !commit_valid && pick_valid) begin
-        last_client_reg <= pick;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (port_free) begin
-      if (commit_valid) begin
-        port_commit_reg <= 1'b1;
-        port_client_reg <= commit_client;
-        port_ring_reg <= ctx_ring_reg[commit_client];
-        port_beats_reg <= {BW{1'b0}};
-        port_resp_reg   <= ctx_error_reg[commit_client] ? ctx_resp_reg[commit_client] :
-            `CPG_AXI_RESP_OKAY;
-      end else begin
-        port_commit_reg <= 1'b0;
-        port_client_reg <= pick;
-        port_ring_reg   <= wr_req_ring[pick*RW+:RW];
-        port_beats_reg  <= wr_req_beats[pick*BW+:BW];
-        port_resp_reg   <= `CPG_AXI_RESP_OKAY;
-      end
-    end
-  end
+  cpg_bus_ring_port #(
+      .CW(CW),
+      .RW(RW),
+      .SW(BW)
+  ) u_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pick_valid   (pick_valid),
+      .pick         (pick),
+      .pick_ring    (wr_req_ring[pick*RW+:RW]),
+      .pick_size    (wr_req_beats[pick*BW+:BW]),
+      .commit_valid (commit_valid),
+      .commit_client(commit_client),
+      .commit_ring  (ctx_ring_reg[commit_client]),
+      .commit_size  ({BW{1'b0}}),
+      .commit_resp  (commit_resp),
+      .commit_pop   (commit_pop),
+      .free         (port_free),
+      .last_client  (last_client),
+      .op_valid     (op_valid),
+      .op_ready     (op_ready),
+      .op_commit    (op_commit),
+      .op_client    (port_client),
+      .op_ring      (op_ring),
+      .op_size      (op_beats),
+      .op_resp      (op_resp),
+      .res_valid    (res_valid)
+  );
 
   // burst choice
   reg           burst_valid;
@@ -251,27 +229,27 @@ module cpg_bus_wr (
         client_busy_reg[pick] <= 1'b1;
       end
 
-      if (res_valid && !port_commit_reg) begin
+      if (res_valid && !op_commit) begin
         case (res_status)
           `CPG_TRES_BUSY: begin
-            client_busy_reg[port_client_reg] <= 1'b0;
-            wait_reg[port_client_reg]        <= 1'b1;
+            client_busy_reg[port_client] <= 1'b0;
+            wait_reg[port_client]        <= 1'b1;
           end
           `CPG_TRES_TAKEN: begin
-            wr_req_ready[port_client_reg] <= 1'b1;
-            active_reg[port_client_reg]   <= 1'b1;
+            wr_req_ready[port_client] <= 1'b1;
+            active_reg[port_client]   <= 1'b1;
           end
           default: begin
-            wr_req_ready[port_client_reg]    <= 1'b1;
-            client_busy_reg[port_client_reg] <= 1'b0;
+            wr_req_ready[port_client]    <= 1'b1;
+            client_busy_reg[port_client] <= 1'b0;
           end
         endcase
       end
 
-      if (res_valid && port_commit_reg) begin
-        wr_done_valid[port_client_reg]   <= 1'b1;
-        client_busy_reg[port_client_reg] <= 1'b0;
-        ctx_error_reg[port_client_reg]   <= 1'b0;
+      if (res_valid && op_commit) begin
+        wr_done_valid[port_client]   <= 1'b1;
+        client_busy_reg[port_client] <= 1'b0;
+        ctx_error_reg[port_client]   <= 1'b0;
       end
 
       if (aw_load) begin
@@ -302,15 +280,15 @@ module cpg_bus_wr (
         ctx_page_next_reg[c] <= ctx_page_next_reg[c] + 1'b1;
       end
     end
-    if (res_valid && !port_commit_reg) begin
-      wr_req_accept[port_client_reg] <= (res_status == `CPG_TRES_TAKEN);
-      ctx_addr_reg[port_client_reg] <= res_addr;
-      ctx_page_next_reg[port_client_reg] <= res_addr[AW-1:8] + 1'b1;
-      ctx_rem_reg[port_client_reg] <= port_beats_reg;
-      ctx_ring_reg[port_client_reg] <= port_ring_reg;
+    if (res_valid && !op_commit) begin
+      wr_req_accept[port_client] <= (res_status == `CPG_TRES_TAKEN);
+      ctx_addr_reg[port_client] <= res_addr;
+      ctx_page_next_reg[port_client] <= res_addr[AW-1:8] + 1'b1;
+      ctx_rem_reg[port_client] <= op_beats;
+      ctx_ring_reg[port_client] <= op_ring;
     end
-    if (res_valid && port_commit_reg) begin
-      wr_done_error[port_client_reg] <= ctx_error_reg[port_client_reg];
+    if (res_valid && op_commit) begin
+      wr_done_error[port_client] <= ctx_error_reg[port_client];
     end
     if (aw_load) begin
       aw_beat_addr <= burst_addr;

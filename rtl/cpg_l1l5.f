@@ -17,6 +17,7 @@ cpg_bus_axil.v
 cpg_bus_global.v
 cpg_bus_rd.v
 cpg_bus_ring.v
+cpg_bus_ring_port.v
 cpg_bus_wr.v
 cpg_chan.v
 cpg_chan_ff.v

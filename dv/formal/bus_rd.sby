@@ -32,14 +32,15 @@ transfers: smtbmc yices
 addr: smtbmc bitwuzla
 
 [script]
-bursts: read_slang --top cpg_bus_rd_fv -I . -G CHECK_DATA=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_rd.v cpg_bus_rd_fv.sv
-transfers: read_slang --top cpg_bus_rd_fv -I . -G CHECK_BURSTS=0 -G CHECK_ADDR=0 cpg_fifo_sync.v cpg_bus_rd.v cpg_bus_rd_fv.sv
-addr: read_slang --top cpg_bus_rd_fv -I . -G CHECK_BURSTS=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_rd.v cpg_bus_rd_fv.sv
+bursts: read_slang --top cpg_bus_rd_fv -I . -G CHECK_DATA=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_ring_port.v cpg_bus_rd.v cpg_bus_rd_fv.sv
+transfers: read_slang --top cpg_bus_rd_fv -I . -G CHECK_BURSTS=0 -G CHECK_ADDR=0 cpg_fifo_sync.v cpg_bus_ring_port.v cpg_bus_rd.v cpg_bus_rd_fv.sv
+addr: read_slang --top cpg_bus_rd_fv -I . -G CHECK_BURSTS=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_ring_port.v cpg_bus_rd.v cpg_bus_rd_fv.sv
 prep -top cpg_bus_rd_fv
 
 [files]
 ../../rtl/cpg_defs.vh
 ../../rtl/cpg_bus_defs.vh
 ../../rtl/cpg_fifo_sync.v
+../../rtl/cpg_bus_ring_port.v
 ../../rtl/cpg_bus_rd.v
 cpg_bus_rd_fv.sv

@@ -29,14 +29,15 @@ data: smtbmc yices
 commit: smtbmc bitwuzla
 
 [script]
-bursts: read_slang --top cpg_bus_wr_fv -I . -G CHECK_DATA=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_wr.v cpg_bus_wr_fv.sv
-data_group: read_slang --top cpg_bus_wr_fv -I . -G CHECK_BURSTS=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_wr.v cpg_bus_wr_fv.sv
-commit_group: read_slang --top cpg_bus_wr_fv -I . -G CHECK_BURSTS=0 -G CHECK_DATA=0 cpg_fifo_sync.v cpg_bus_wr.v cpg_bus_wr_fv.sv
+bursts: read_slang --top cpg_bus_wr_fv -I . -G CHECK_DATA=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_ring_port.v cpg_bus_wr.v cpg_bus_wr_fv.sv
+data_group: read_slang --top cpg_bus_wr_fv -I . -G CHECK_BURSTS=0 -G CHECK_COMMIT=0 cpg_fifo_sync.v cpg_bus_ring_port.v cpg_bus_wr.v cpg_bus_wr_fv.sv
+commit_group: read_slang --top cpg_bus_wr_fv -I . -G CHECK_BURSTS=0 -G CHECK_DATA=0 cpg_fifo_sync.v cpg_bus_ring_port.v cpg_bus_wr.v cpg_bus_wr_fv.sv
 prep -top cpg_bus_wr_fv
 
 [files]
 ../../rtl/cpg_defs.vh
 ../../rtl/cpg_bus_defs.vh
 ../../rtl/cpg_fifo_sync.v
+../../rtl/cpg_bus_ring_port.v
 ../../rtl/cpg_bus_wr.v
 cpg_bus_wr_fv.sv

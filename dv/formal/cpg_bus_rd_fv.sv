@@ -342,7 +342,7 @@ module cpg_bus_rd_fv #(
   wire    [        2:0] gen_pos = {2'd0, new_ends};
   wire    [        2:0] issue_pos = gen_pos + {2'd0, gen_active};
   wire    [        6:0] head_left = head_beats - req_done_reg;
-  wire                  port_commit = u_dut.port_valid_reg && u_dut.port_commit_reg;
+  wire                  port_commit = u_dut.u_port.valid_reg && u_dut.u_port.commit_reg;
   integer               i;
   reg                   w_pending;
   reg                   w_ended;
@@ -371,7 +371,7 @@ module cpg_bus_rd_fv #(
     end
     for (h = 0; h < NC; h = h + 1) begin : g_place
       assign place_count[4*h+:4] = (gen_active && gen_client == h) +
-          (port_commit && u_dut.port_client_reg == h) +
+          (port_commit && u_dut.u_port.client_reg == h) +
           (issue_count > 0 && issue_client[0] == h) + (issue_count > 1 && issue_client[1] == h) +
           (issue_count > 2 && issue_client[2] == h) + (issue_count > 3 && issue_client[3] == h) +
           (track_count > 0 && track_slot[0] == {h[1:0], 1'b1}) +
@@ -404,32 +404,34 @@ module cpg_bus_rd_fv #(
       if (burst_level_reg == {2'd0, ar_hold_reg}) assert (beat_reg == 0);
 
       // table port
-      assert (op_open_reg == u_dut.port_wait_reg);
-      assert (!(u_dut.port_valid_reg && u_dut.port_wait_reg));
-      if (u_dut.port_wait_reg) begin
-        assert (op_lookup_reg == !u_dut.port_commit_reg);
-        assert (op_client_reg == u_dut.port_client_reg);
+      assert (op_open_reg == u_dut.u_port.wait_reg);
+      assert (!(u_dut.u_port.valid_reg && u_dut.u_port.wait_reg));
+      if (u_dut.u_port.wait_reg) begin
+        assert (op_lookup_reg == !u_dut.u_port.commit_reg);
+        assert (op_client_reg == u_dut.u_port.client_reg);
       end
-      if (u_dut.port_valid_reg || u_dut.port_wait_reg) begin
-        assert (u_dut.port_ring_reg[1:0] == u_dut.port_client_reg);
-        assert (!u_dut.zero_done_reg[u_dut.port_client_reg]);
+      if (u_dut.u_port.valid_reg || u_dut.u_port.wait_reg) begin
+        assert (u_dut.u_port.ring_reg[1:0] == u_dut.u_port.client_reg);
+        assert (!u_dut.zero_done_reg[u_dut.u_port.client_reg]);
       end
       for (i = 0; i < NC; i = i + 1) begin
         if (held_reg[i]) assert (u_dut.ctx_ring_reg[i][1:0] == i[1:0] && u_dut.client_busy_reg[i]);
         if (u_dut.ctx_error_reg[i]) begin
-          assert (held_reg[i] || (u_dut.port_wait_reg && u_dut.port_commit_reg &&
-              u_dut.port_client_reg == i[1:0]));
+          assert (held_reg[i] || (u_dut.u_port.wait_reg && u_dut.u_port.commit_reg &&
+              u_dut.u_port.client_reg == i[1:0]));
         end
       end
-      if (port_commit) assert (held_reg[u_dut.port_client_reg]);
-      if (u_dut.port_wait_reg && u_dut.port_commit_reg) begin
-        assert (!held_reg[u_dut.port_client_reg] && u_dut.client_busy_reg[u_dut.port_client_reg]);
+      if (port_commit) assert (held_reg[u_dut.u_port.client_reg]);
+      if (u_dut.u_port.wait_reg && u_dut.u_port.commit_reg) begin
+        assert (!held_reg[u_dut.u_port.client_reg] &&
+            u_dut.client_busy_reg[u_dut.u_port.client_reg]);
       end
       assert ((u_dut.zero_done_reg & ~rd_req_ready) == 0 && (u_dut.zero_done_reg & held_reg) == 0);
-      if ((u_dut.port_valid_reg || u_dut.port_wait_reg) && !u_dut.port_commit_reg) begin
-        assert (!held_reg[u_dut.port_client_reg]);
-        assert (u_dut.client_busy_reg[u_dut.port_client_reg]);
-        assert (!u_dut.zero_done_reg[u_dut.port_client_reg] && !rd_req_ready[u_dut.port_client_reg]);
+      if ((u_dut.u_port.valid_reg || u_dut.u_port.wait_reg) && !u_dut.u_port.commit_reg) begin
+        assert (!held_reg[u_dut.u_port.client_reg]);
+        assert (u_dut.client_busy_reg[u_dut.u_port.client_reg]);
+        assert (!u_dut.zero_done_reg[u_dut.u_port.client_reg] &&
+            !rd_req_ready[u_dut.u_port.client_reg]);
       end
 
       // bursts
@@ -526,15 +528,15 @@ module cpg_bus_rd_fv #(
           end
         end
       end
-      if (port_commit && u_dut.port_client_reg == watch_reg && w_open_reg) begin
-        assert (u_dut.port_count_reg == w_count_reg);
-        assert (u_dut.port_resp_reg == (w_error_reg ? w_resp_reg : `CPG_AXI_RESP_OKAY));
+      if (port_commit && u_dut.u_port.client_reg == watch_reg && w_open_reg) begin
+        assert (u_dut.u_port.size_reg == w_count_reg);
+        assert (u_dut.u_port.resp_reg == (w_error_reg ? w_resp_reg : `CPG_AXI_RESP_OKAY));
       end
       if (port_commit) begin
         if (w_open_reg && w_finished_reg) begin
-          assert ((u_dut.port_client_reg == watch_reg) == (ahead_reg == 0));
+          assert ((u_dut.u_port.client_reg == watch_reg) == (ahead_reg == 0));
         end else begin
-          assert (u_dut.port_client_reg != watch_reg);
+          assert (u_dut.u_port.client_reg != watch_reg);
         end
       end
       if (w_open_reg && w_finished_reg) assert (ahead_reg < uncommitted_reg);

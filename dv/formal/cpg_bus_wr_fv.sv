@@ -307,9 +307,9 @@ module cpg_bus_wr_fv #(
   wire commit_wr = u_dut.u_commit.wr_ptr_reg;
   wire commit_older = u_dut.u_commit.mem_reg[commit_rd];
   wire commit_newer = u_dut.u_commit.mem_reg[!commit_rd];
-  wire port_lookup = (u_dut.port_valid_reg || u_dut.port_wait_reg) && !u_dut.port_commit_reg;
-  wire port_commit_valid = u_dut.port_valid_reg && u_dut.port_commit_reg;
-  wire port_commit_wait = u_dut.port_wait_reg && u_dut.port_commit_reg;
+  wire port_lookup = (u_dut.u_port.valid_reg || u_dut.u_port.wait_reg) && !u_dut.u_port.commit_reg;
+  wire port_commit_valid = u_dut.u_port.valid_reg && u_dut.u_port.commit_reg;
+  wire port_commit_wait = u_dut.u_port.wait_reg && u_dut.u_port.commit_reg;
 
   reg [4:0] open_burst[0:3];
   reg [1:0] track_slot[0:3];
@@ -362,8 +362,8 @@ module cpg_bus_wr_fv #(
   always @(posedge clk) begin
     if (rst_n && CHECK_COMMIT) begin
       // table port and queues
-      assert (op_open_reg == u_dut.port_wait_reg);
-      assert (!(u_dut.port_valid_reg && u_dut.port_wait_reg));
+      assert (op_open_reg == u_dut.u_port.wait_reg);
+      assert (!(u_dut.u_port.valid_reg && u_dut.u_port.wait_reg));
       assert (done_wr_reg == done_rd_reg + done_level_reg[2:0]);
       assert (commit_count <= 2'd2 && commit_wr == (commit_rd ^ commit_count[0]));
       if (commit_count == 2) assert (commit_older != commit_newer);
@@ -380,15 +380,15 @@ module cpg_bus_wr_fv #(
       for (c = 0; c < NC; c = c + 1) begin
         // DUT state of a record only while the harness has it open
         if (u_dut.active_reg[c] || burst_count[c] != 0 || in_commit[c] ||
-            (port_commit_valid && u_dut.port_client_reg == c[0])) begin
+            (port_commit_valid && u_dut.u_port.client_reg == c[0])) begin
           assert (rec_open_reg[c] || record_taken[c]);
         end
         if (rec_open_reg[c] || record_taken[c] ||
-            (port_commit_wait && u_dut.port_client_reg == c[0])) begin
+            (port_commit_wait && u_dut.u_port.client_reg == c[0])) begin
           assert (u_dut.client_busy_reg[c]);
         end
         if (u_dut.ctx_error_reg[c]) begin
-          assert (rec_open_reg[c] || (port_commit_wait && u_dut.port_client_reg == c[0]));
+          assert (rec_open_reg[c] || (port_commit_wait && u_dut.u_port.client_reg == c[0]));
           assert (u_dut.ctx_resp_reg[c][1]);
         end
         if (u_dut.active_reg[c]) begin
@@ -416,31 +416,32 @@ module cpg_bus_wr_fv #(
         end
 
         // a record queued for its commit has nothing left in flight
-        if (in_commit[c] || (port_commit_valid && u_dut.port_client_reg == c[0])) begin
+        if (in_commit[c] || (port_commit_valid && u_dut.u_port.client_reg == c[0])) begin
           assert (!u_dut.active_reg[c] && burst_count[c] == 0);
         end
       end
 
       if (port_commit_wait) begin
-        assert (!rec_open_reg[u_dut.port_client_reg] && !record_taken[u_dut.port_client_reg]);
-        assert (!u_dut.active_reg[u_dut.port_client_reg] && !in_commit[u_dut.port_client_reg]);
-        assert (burst_count[u_dut.port_client_reg] == 0);
+        assert (!rec_open_reg[u_dut.u_port.client_reg] && !record_taken[u_dut.u_port.client_reg]);
+        assert (!u_dut.active_reg[u_dut.u_port.client_reg] && !in_commit[u_dut.u_port.client_reg]);
+        assert (burst_count[u_dut.u_port.client_reg] == 0);
       end
       if (port_commit_valid) begin
-        assert (!in_commit[u_dut.port_client_reg]);
-        assert (u_dut.port_ring_reg[RW-1] == u_dut.port_client_reg);
-        assert (u_dut.port_resp_reg[1] == u_dut.ctx_error_reg[u_dut.port_client_reg]);
+        assert (!in_commit[u_dut.u_port.client_reg]);
+        assert (u_dut.u_port.ring_reg[RW-1] == u_dut.u_port.client_reg);
+        assert (u_dut.u_port.resp_reg[1] == u_dut.ctx_error_reg[u_dut.u_port.client_reg]);
       end
 
       // a lookup in flight is for a client that waits and has no record
       if (port_lookup) begin
-        assert (req_wait_reg[u_dut.port_client_reg] && u_dut.client_busy_reg[u_dut.port_client_reg]);
-        assert (u_dut.port_beats_reg == req_beats_reg[u_dut.port_client_reg*BW+:BW]);
-        assert (u_dut.port_ring_reg == req_ring_reg[u_dut.port_client_reg*RW+:RW]);
-        assert (!rec_open_reg[u_dut.port_client_reg] && !record_taken[u_dut.port_client_reg]);
-        assert (!u_dut.active_reg[u_dut.port_client_reg] && !in_commit[u_dut.port_client_reg]);
-        assert (burst_count[u_dut.port_client_reg] == 0 &&
-            !u_dut.ctx_error_reg[u_dut.port_client_reg]);
+        assert (req_wait_reg[u_dut.u_port.client_reg] &&
+            u_dut.client_busy_reg[u_dut.u_port.client_reg]);
+        assert (u_dut.u_port.size_reg == req_beats_reg[u_dut.u_port.client_reg*BW+:BW]);
+        assert (u_dut.u_port.ring_reg == req_ring_reg[u_dut.u_port.client_reg*RW+:RW]);
+        assert (!rec_open_reg[u_dut.u_port.client_reg] && !record_taken[u_dut.u_port.client_reg]);
+        assert (!u_dut.active_reg[u_dut.u_port.client_reg] && !in_commit[u_dut.u_port.client_reg]);
+        assert (burst_count[u_dut.u_port.client_reg] == 0 &&
+            !u_dut.ctx_error_reg[u_dut.u_port.client_reg]);
       end
     end
   end

@@ -5,6 +5,7 @@
 ../../../rtl/cpg_bus_axil.v
 ../../../rtl/cpg_bus_global.v
 ../../../rtl/cpg_bus_ring.v
+../../../rtl/cpg_bus_ring_port.v
 ../../../rtl/cpg_bus_rd.v
 ../../../rtl/cpg_bus_wr.v
 ../../../rtl/cpg_bus.v
