@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+../common
 ../../../rtl/cpg_ram_sp.v
 ../../../rtl/cpg_gen_nco_jump.v
 ../../../rtl/cpg_chan_ff_rate.v

@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+../common
 ../../../rtl/cpg_ram_sp.v
 ../../../rtl/cpg_gen_arbiter.v
 ../../../rtl/cpg_gen_tcfg.v

@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+../common
 ../../../rtl/cpg_ram_1r1w.v
 ../../../rtl/cpg_fifo_sync.v
 ../../../rtl/cpg_meas_snap.v

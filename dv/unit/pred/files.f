@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+../common
 ../../../rtl/cpg_ram_1r1w.v
 ../../../rtl/cpg_gen_arbiter.v
 ../../../rtl/cpg_pred_fetch.v
