@@ -263,21 +263,28 @@ module cpg_corr_prep #(
 
   // command and correction checks
   wire [`CPG_SEQ_W-1:0] cmd_seq_rsp = mbox_rsp_data[`CPG_CMD_SEQ];
-  wire [`CPG_BLOCK_W-1:0] cmd_age = block_reg[`CPG_BLOCK_W-1:0] - cmd_block_in_reg;
-  wire cmd_due = !cmd_age[`CPG_BLOCK_W-1];
+  // Due when b - k is zero or negative, so b = k + 2^31 is due and applied late. Only
+  // the sign of the lead is used, the zero test is a compare beside the subtract.
+  wire cmd_on_time = cmd_block_in_reg == block_reg[`CPG_BLOCK_W-1:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CPG_BLOCK_W-1:0] cmd_lead = cmd_block_in_reg - block_reg[`CPG_BLOCK_W-1:0];
+  wire [`CPG_BLOCK_W-1:0] corr_lead = corr_reg[`CPG_CORR_BLOCK] - block_reg[`CPG_BLOCK_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cmd_due = cmd_lead[`CPG_BLOCK_W-1] || cmd_on_time;
   wire                     cmd_new = (cmd_seq_in_reg != cmd_seq_now) &&
       (cmd_kind_in_reg == `CPG_CMD_START || cmd_kind_in_reg == `CPG_CMD_STOP) && cmd_due;
   wire do_start = cmd_new && (cmd_kind_in_reg == `CPG_CMD_START);
   wire do_stop = cmd_new && (cmd_kind_in_reg == `CPG_CMD_STOP) && running_pad[channel_reg];
   wire keep_running = running_pad[channel_reg] && !(cmd_new && cmd_kind_in_reg == `CPG_CMD_STOP);
 
-  wire [`CPG_BLOCK_W-1:0] corr_age = block_reg[`CPG_BLOCK_W-1:0] - corr_reg[`CPG_CORR_BLOCK];
+  wire corr_on_time = corr_reg[`CPG_CORR_BLOCK] == block_reg[`CPG_BLOCK_W-1:0];
   wire corr_seen = ctxa_rdata[`CPG_CTXA_CORR_SEEN];
   wire [`CPG_SEQ_W-1:0] corr_last_seq = ctxa_rdata[`CPG_CTXA_CORR_SEQ];
   wire                     corr_apply = !start_reg &&
       (corr_reg[`CPG_CORR_RUN] == run_now) &&
-      (!corr_seen || corr_reg[`CPG_CORR_SEQ] != corr_last_seq) && !corr_age[`CPG_BLOCK_W-1];
-  wire corr_late = corr_apply && (corr_age != {`CPG_BLOCK_W{1'b0}});
+      (!corr_seen || corr_reg[`CPG_CORR_SEQ] != corr_last_seq) &&
+      (corr_lead[`CPG_BLOCK_W-1] || corr_on_time);
+  wire corr_late = corr_apply && !corr_on_time;
 
   wire                     lookups_done = !ctab_req_reg && !ctab_owed_reg && !seg_req_reg &&
       !seg_owed_reg && !tcfg_req_reg && !tcfg_owed_reg && !ctxa_read_reg &&
@@ -787,7 +794,7 @@ module cpg_corr_prep #(
             if (do_start) begin
               running_reg[channel_reg]    <= 1'b1;
               run_reg[channel_reg]        <= cmd_run_in_reg;
-              start_late_reg[channel_reg] <= (cmd_age != {`CPG_BLOCK_W{1'b0}});
+              start_late_reg[channel_reg] <= !cmd_on_time;
               kind_reg                    <= `CPG_PLAN_RUN;
               state_reg                   <= P_LOOKUP;
               seg_req_reg                 <= 1'b1;
