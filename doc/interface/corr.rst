@@ -97,7 +97,9 @@ reset and survives a time break. An entry is applied when its ``seq`` differs
 from that number, its kind is START or STOP, and its block b has come, meaning
 that b - k is zero or negative as a 32-bit signed number for the block k being
 prepared. Otherwise the entry is ignored and looked at again for the next block,
-and an entry of kind NONE is never recorded.
+and an entry of kind NONE is never recorded. Note that b - k = 2^31 counts as
+negative, so an entry seen first with b exactly 2^31 blocks after k is applied
+at once as a late entry, while one 2^31 - 1 blocks ahead waits.
 
 START replaces the channel's whole state at the first sample of the block it is
 applied in, instead of step 1 of the NCO rules: no jerk and no correction are
@@ -130,7 +132,8 @@ first sample of block k when all of these hold:
 - its ``run`` equals the channel's run number;
 - no correction has been applied in this run yet, or its ``seq`` differs from the
   last one applied;
-- its due block b has come (b - k zero or negative as a 32-bit signed number).
+- its due block b has come (b - k zero or negative as a 32-bit signed number,
+  the same test as for commands).
 
 An entry whose due block has already passed is applied at the first sample of
 the current block, counted in LATE_CORR_COUNT, signalled on the LATE_CORR

@@ -278,7 +278,7 @@ class Lane:
             cmd = self.visible(case.mbox.get(ch, []), k)
             apply_start = apply_stop = False
             if cmd is not None and cmd["seq"] != chan.cmd_seq and cmd["kind"] in (CMD_START, CMD_STOP):
-                if signed(k - cmd["block"], 32) >= 0:
+                if signed(cmd["block"] - k, 32) <= 0:
                     chan.cmd_seq = cmd["seq"]
                     if cmd["kind"] == CMD_START:
                         apply_start = True
@@ -803,6 +803,19 @@ def scenario(name, seed):
         case.start(0, 40, 41, 1, 1, base_state(rng))
         case.correction(0, 43, 1, 1, 43 + (1 << 31), 1 << 33, 12345, 999)
 
+    elif name == "cmd_due_wrap":
+        # START and STOP seen first with their block 2^31 - 1, 2^31 and 2^31 + 1 ahead:
+        # only the first is not due, the other two apply at once and late
+        case.blocks = 12
+        case.sample_cycles = 8
+        for ch in range(6):
+            case.add_target(ch, code_len=1023, g_nom=(1023 << 40) // 2300)
+        for ch, ahead in ((0, -1), (1, 0), (2, 1)):
+            case.start(ch, 43, 43 + (1 << 31) + ahead, 1, 2 + ch, base_state(rng))
+        for ch, ahead in ((3, -1), (4, 0), (5, 1)):
+            case.start(ch, 40, 41, 1, 2 + ch, base_state(rng))
+            case.stop(ch, 44, 44 + (1 << 31) + ahead, 2)
+
     elif name == "late":
         # late START, late correction and late segment
         case.blocks = 14
@@ -906,7 +919,7 @@ def scenario(name, seed):
 
 
 SCENARIOS = ["basic", "epoch_edges", "doppler_zero", "seg_code_meas", "corr_k2", "stale_corr",
-             "late", "overrun", "l5_overrun", "budget", "time_break", "l5_basic", "l5_budget", "random_1",
+             "due_wrap", "cmd_due_wrap", "late", "overrun", "l5_overrun", "budget", "time_break", "l5_basic", "l5_budget", "random_1",
              "random_2", "random_3", "l5_random_4", "l5_random_5"]
 
 

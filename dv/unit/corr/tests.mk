@@ -45,6 +45,12 @@ corr_due_wrap_TOP := tb_corr
 corr_due_wrap_ARGS := +case=$(abspath dv/tests/cases/corr_due_wrap.case)
 corr_due_wrap_SEED := 34
 
+TESTS += corr_cmd_due_wrap
+corr_cmd_due_wrap_FILES := dv/unit/corr/files.f
+corr_cmd_due_wrap_TOP := tb_corr
+corr_cmd_due_wrap_ARGS := +case=$(abspath dv/tests/cases/corr_cmd_due_wrap.case)
+corr_cmd_due_wrap_SEED := 35
+
 TESTS += corr_late
 corr_late_FILES := dv/unit/corr/files.f
 corr_late_TOP := tb_corr
