@@ -1,11 +1,11 @@
-// Formal harness of the correction decision and its write-back in cpg_corr_prep
+// Formal harness of the correction decision, write-back and bounded response in cpg_corr_prep
 `include "cpg_defs.vh"
 `include "cpg_corr_defs.vh"
 
 module cpg_corr_apply_fv #(
     parameter NUM_CH   = 3,
     parameter CH_AW    = 2,
-    parameter DUE_SPEC = 0
+    parameter RESPONSE = 0
 ) (
     input clk,
     input rst_n,
@@ -44,6 +44,7 @@ module cpg_corr_apply_fv #(
   localparam BW = `CPG_BLOCK_W;
 
   // prep states, as the lane numbers them
+  localparam [3:0] P_IDLE = 4'd0;
   localparam [3:0] P_DECIDE = 4'd2;
   localparam [3:0] P_LOOKUP = 4'd3;
   localparam [3:0] P_MAC = 4'd4;
@@ -52,6 +53,7 @@ module cpg_corr_apply_fv #(
   localparam [3:0] P_PLAN = 4'd7;
   localparam [3:0] P_DRAIN = 4'd8;
   localparam KEY_W = `CPG_RUN_W + `CPG_SEQ_W;
+  localparam [CH_AW-1:0] LAST_CH = NUM_CH - 1;
 
   wire                            mbox_req_valid;
   wire [           `CPG_CH_W-1:0] mbox_req_channel;
@@ -216,11 +218,10 @@ module cpg_corr_apply_fv #(
   wire applied = plan_valid && plan_take && !halt && followed && plan_kind == `CPG_PLAN_RUN &&
       u_dut.apply_corr_reg;
 
-  // due rule: the lane's sign test, or b - k zero or negative as a signed number
+  // due rule: b - k zero or negative as a signed number
   wire [BW-1:0] corr_block = corr[`CPG_CORR_BLOCK];
-  wire [BW-1:0] age = plan_block[BW-1:0] - corr_block;
   wire [BW-1:0] lead = corr_block - plan_block[BW-1:0];
-  wire due = DUE_SPEC ? (lead[BW-1] || lead == {BW{1'b0}}) : !age[BW-1];
+  wire due = lead[BW-1] || lead == {BW{1'b0}};
 
   // the context word of the followed channel as the rules leave it
   reg model_valid_reg;
@@ -288,7 +289,7 @@ module cpg_corr_apply_fv #(
         assert (!plan_start);
         assert (corr[`CPG_CORR_RUN] == plan_run);
         assert (due);
-        assert (u_dut.corr_late == (age != {BW{1'b0}}));
+        assert (u_dut.corr_late == (lead != {BW{1'b0}}));
       end
       if (applied) begin
         assert (u_dut.apply_corr_reg == decided_reg);
@@ -363,5 +364,114 @@ module cpg_corr_apply_fv #(
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Bounded response
+  // ---------------------------------------------------------------------------
+  // We count the blocks that end while the followed entry is due, of the channel's
+  // run and not applied, from the entry's last write or the channel's START. One
+  // such block may end, when the entry was written after the channel's lookup.
+  wire block_end = plan_valid && plan_take && !halt && plan_channel == LAST_CH;
+  wire [BW-1:0] entry_lead = entry_reg[`CPG_CORR_BLOCK] - u_dut.block_reg[BW-1:0];
+  wire entry_due = entry_lead[BW-1] || entry_lead == {BW{1'b0}};
+  wire [`CPG_RUN_W-1:0] lane_run = u_dut.run_reg[channel_reg];
+  wire lane_running = u_dut.running_reg[channel_reg];
+  wire entry_applied = stored[`CPG_CTXA_CORR_SEEN] &&
+      stored[`CPG_CTXA_CORR_SEQ] == key_reg[`CPG_SEQ_W-1:0];
+  wire entry_waiting = entry_holds && lane_running && lane_run == key_reg[KEY_W-1:`CPG_SEQ_W] &&
+      !entry_applied && entry_due;
+  reg [1:0] late_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || table_write || start_done) begin
+      late_reg <= 2'd0;
+    end else if (block_end) begin
+      late_reg <= !entry_waiting ? 2'd0 : (late_reg == 2'd3) ? 2'd3 : late_reg + 1'b1;
+    end
+  end
+
+  // The same count with the entry the channel's lookup last answered instead of the
+  // table, as the unit checker keeps it. It restarts at a START and at a new answer.
+  reg [TABLE_W-1:0] seen_reg;
+  reg seen_valid_reg;
+  reg [1:0] late_seen_reg;
+  wire [BW-1:0] seen_lead = seen_reg[`CPG_CORR_BLOCK] - u_dut.block_reg[BW-1:0];
+  wire seen_due = seen_lead[BW-1] || seen_lead == {BW{1'b0}};
+  wire seen_applied = stored[`CPG_CTXA_CORR_SEEN] &&
+      stored[`CPG_CTXA_CORR_SEQ] == seen_reg[`CPG_CORR_SEQ];
+  wire seen_waiting = seen_valid_reg && lane_running && lane_run == seen_reg[`CPG_CORR_RUN] &&
+      !seen_applied && seen_due;
+  wire answer_new = decide && !u_dut.start_reg &&
+      (!seen_valid_reg || corr[TABLE_W-1:0] != seen_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_valid_reg <= 1'b0;
+      late_seen_reg  <= 2'd0;
+    end else if (decide && u_dut.start_reg) begin
+      late_seen_reg <= 2'd0;
+    end else if (answer_new) begin
+      seen_reg       <= corr[TABLE_W-1:0];
+      seen_valid_reg <= 1'b1;
+      late_seen_reg  <= 2'd0;
+    end else if (block_end) begin
+      late_seen_reg <= !seen_waiting ? 2'd0 : (late_seen_reg == 2'd3) ? 2'd3 : late_seen_reg + 1'b1;
+    end
+  end
+
+  // the followed channel's turn of the block being prepared is over
+  wire prep_active = u_dut.state_reg != P_IDLE && u_dut.state_reg != P_DRAIN;
+  wire turn_over = prep_active &&
+      (u_dut.channel_reg > channel_reg || (followed && u_dut.state_reg == P_PLAN));
+  wire turn_open = followed && u_dut.kind_reg == `CPG_PLAN_RUN &&
+      (u_dut.state_reg == P_LOOKUP || u_dut.state_reg == P_MAC || u_dut.state_reg == P_WRITE ||
+       u_dut.state_reg == P_PLAN);
+
+  generate
+    if (RESPONSE) begin : g_response
+      due_applied_after_write :
+      assert property (@(posedge clk) !rst_n || late_reg <= 2'd1);
+
+      due_applied_after_answer :
+      assert property (@(posedge clk) !rst_n || late_seen_reg <= 2'd1);
+
+      // what the induction needs about the lane between two block ends
+      always @(posedge clk) begin
+        if (rst_n) begin
+          if (!prep_active) assert (u_dut.running_reg == {NUM_CH{1'b0}});
+          if (turn_open && model_valid_reg &&
+              (u_dut.state_reg == P_MAC || u_dut.state_reg == P_WRITE)) begin
+            assert (expect_reg == expect_apply);
+          end
+          if (prep_active) assert (u_dut.channel_reg < NUM_CH);
+          if (followed && u_dut.kind_reg != `CPG_PLAN_RUN &&
+              (u_dut.state_reg == P_STOP_READ || u_dut.state_reg == P_PLAN)) begin
+            assert (!lane_running);
+          end
+          if (late_reg != 2'd0) begin
+            assert (entry_holds);
+            if (ctab_wait_reg && ctab_followed_reg) assert (answer_reg == entry_reg);
+            if (turn_looked_up) assert (corr[TABLE_W-1:0] == entry_reg);
+            if (turn_open) assert (!u_dut.start_reg);
+            if (turn_over && lane_running && lane_run == key_reg[KEY_W-1:`CPG_SEQ_W] &&
+                !entry_applied) begin
+              assert (!entry_due);
+            end
+          end
+          if (late_seen_reg != 2'd0) begin
+            assert (seen_valid_reg);
+            if (turn_open && u_dut.state_reg != P_LOOKUP) begin
+              assert (!u_dut.start_reg);
+              assert (corr[TABLE_W-1:0] == seen_reg);
+            end
+            if (turn_over && lane_running && lane_run == seen_reg[`CPG_CORR_RUN] &&
+                !seen_applied) begin
+              assert (!seen_due);
+            end
+          end
+        end
+      end
+    end
+  endgenerate
 
 endmodule
