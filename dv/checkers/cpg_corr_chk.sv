@@ -410,6 +410,9 @@ module cpg_corr_prep_chk #(
 ) (
     input                            clk,
     input                            rst_n,
+    input                            halt,
+    input                            plan_valid,
+    input                            plan_take,
     input [               CH_AW-1:0] channel_reg,
     input [`CPG_CORR_BLOCK_ID_W-1:0] block_reg,
     input                            start_reg,
@@ -419,7 +422,9 @@ module cpg_corr_prep_chk #(
     input                            corr_apply,
     input                            ctxa_write,
     input                            seen_end,
-    input [          `CPG_SEQ_W-1:0] seq_end
+    input [          `CPG_SEQ_W-1:0] seq_end,
+    input [              NUM_CH-1:0] running,
+    input [   NUM_CH*`CPG_RUN_W-1:0] run
 );
 
   // The stored SEEN and SEQ of each channel as the rules leave them. A channel is
@@ -481,6 +486,65 @@ module cpg_corr_prep_chk #(
   corr_start_clears :
   assert property (@(posedge clk) disable iff (!rst_n) ctxa_write && start_reg |-> !seen_end)
   else $error("channel %0d START kept the correction state of the last run", channel_reg);
+
+  // Bounded response. Once a lookup has answered a correction of the channel's run
+  // that is due and not applied, at most one block may end before it is applied, and
+  // that block is the channel's START block. The table is outside the unit, so we
+  // count from the answer, which restarts the count when it changes.
+  localparam [CH_AW-1:0] LAST_CH = NUM_CH - 1;
+  localparam ENTRY_W = 48;
+  wire block_end = plan_valid && plan_take && !halt && channel_reg == LAST_CH;
+
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CH; c = c + 1) begin : g_due
+      logic [ENTRY_W-1:0] entry;
+      bit entry_valid;
+      bit lane_seen;
+      logic [`CPG_SEQ_W-1:0] lane_seq;
+      logic [1:0] late_blocks;
+
+      wire here = channel_reg == c;
+      wire [`CPG_BLOCK_W-1:0] entry_lead = entry[`CPG_CORR_BLOCK] - block_reg[`CPG_BLOCK_W-1:0];
+      wire entry_due = entry_lead[`CPG_BLOCK_W-1] || entry_lead == '0;
+      wire own_run = running[c] && run[c*`CPG_RUN_W+:`CPG_RUN_W] == entry[`CPG_CORR_RUN];
+      wire waiting = entry_valid && own_run && entry_due &&
+          !(lane_seen && lane_seq == entry[`CPG_CORR_SEQ]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          entry_valid <= 1'b0;
+          late_blocks <= 2'd0;
+        end else begin
+          if (ctxa_write && here) begin
+            lane_seen <= seen_end;
+            lane_seq  <= seq_end;
+          end
+          if (mac_go && here && start_reg) begin
+            late_blocks <= 2'd0;
+          end else if (mac_go && here && (!entry_valid || corr_reg[ENTRY_W-1:0] != entry)) begin
+            entry       <= corr_reg[ENTRY_W-1:0];
+            entry_valid <= 1'b1;
+            late_blocks <= 2'd0;
+          end else if (block_end) begin
+            late_blocks <= !waiting ? 2'd0 : (late_blocks == 2'd3) ? 2'd3 : late_blocks + 1'b1;
+          end
+        end
+      end
+
+      corr_due_applied :
+      assert property (@(posedge clk) disable iff (!rst_n) late_blocks <= 2'd1)
+      else
+        $error(
+            "channel %0d correction seq %0d run %0d due at block %0d not applied by block %0d",
+            c,
+            entry[`CPG_CORR_SEQ],
+            entry[`CPG_CORR_RUN],
+            entry[`CPG_CORR_BLOCK],
+            block_reg[`CPG_BLOCK_W-1:0]
+        );
+    end
+  endgenerate
 
 endmodule
 
