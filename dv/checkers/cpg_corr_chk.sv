@@ -307,7 +307,9 @@ module cpg_corr_lane_dp_chk (
     input                            pend_valid_reg,
     input [        `CPG_INDEX_W-1:0] pend_index_reg,
     input [       `CPG_PERIOD_W-1:0] pend_period_reg,
-    input                            flag_partial_reg
+    input                            flag_partial_reg,
+    input                            done,
+    input                            dump_valid
 );
 
   localparam NCH = `CPG_MAX_CH;
@@ -400,6 +402,31 @@ module cpg_corr_lane_dp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       code_epoch && gen_enable |-> !pend_valid_reg || close9)
   else $error("channel %0d code epoch while a dump is still open", channel);
+
+  // A STOP turn sends the dumps whose epoch is before the stop sample and no other
+  wire [`CPG_INDEX_W-1:0] stop_index = {block, 10'd0};
+
+  stop_sends_earlier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && !gen_enable |-> !pend_valid_reg || pend_index_reg >= stop_index)
+  else $error("channel %0d STOP left the dump at %0d unsent", channel, pend_index_reg);
+
+  stop_sends_no_later :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close9 && !gen_enable |-> pend_index_reg < stop_index)
+  else $error("channel %0d STOP at %0d sent the dump at %0d", channel, stop_index, pend_index_reg);
+
+  // The datapath is reset by a time break, and no dump may leave until the next turn
+  bit broken;
+
+  always @(posedge clk) begin
+    if (!rst_n) broken <= 1'b1;
+    else if (load) broken <= 1'b0;
+  end
+
+  no_dump_after_break :
+  assert property (@(posedge clk) disable iff (!rst_n) broken |-> !dump_valid)
+  else $error("channel %0d dump sent after a time break", channel);
 
 endmodule
 

@@ -11,7 +11,9 @@ module cpg_corr_dump_fv #(
     input begin_turn,
     input followed_turn,
     input restart,
+    input stop,
     input go_now,
+    input halt,
 
     // everything else about a turn is free
     input [         `CPG_CTXB_W-1:0] free_ctx,
@@ -19,6 +21,7 @@ module cpg_corr_dump_fv #(
     input [         `CPG_FREQ_W-1:0] free_rate,
     input [    `CPG_CODE_RATE_W-1:0] free_code_rate,
     input                            free_skip_first,
+    input                            free_stop,
     input                            switch_mid,
     input [     `CPG_BLOCK_LOG2-1:0] switch_offset,
     input [    `CPG_CODE_RATE_W-1:0] switch_code_rate,
@@ -32,15 +35,17 @@ module cpg_corr_dump_fv #(
   localparam [CW-1:0] LAG = `CPG_CORR_LAG;
   localparam [10:0] MIN_PERIOD = 11'd1056;
 
-  // reset in the first cycle only. The datapath's stage flags past the reset ones
-  // clear within a few cycles, long before the prep stage can plan a first turn.
-  reg       started_reg = 1'b0;
-  reg [3:0] warm_reg;
-  wire      rst_n = started_reg;
+  // Reset in the first cycle only, and a time break (halt) at any time after it. The
+  // datapath's stage flags past the reset ones clear within a few cycles, long before
+  // the prep stage can plan a turn, because the ring starts again after a break.
+  reg        started_reg = 1'b0;
+  reg  [3:0] warm_reg;
+  wire       rst_n = started_reg;
+  wire       dp_rst_n = rst_n && !halt;
 
   always @(posedge clk) begin
     started_reg <= 1'b1;
-    if (!rst_n) warm_reg <= 4'd0;
+    if (!dp_rst_n) warm_reg <= 4'd0;
     else if (warm_reg != 4'd15) warm_reg <= warm_reg + 1'b1;
   end
 
@@ -61,6 +66,7 @@ module cpg_corr_dump_fv #(
   reg [2:0] turn_state_reg;
   reg followed_reg;
   reg skip_first_reg;
+  reg stop_reg;
   reg [`CPG_CORR_BLOCK_ID_W-1:0] block_reg;
   reg [`CPG_CORR_BLOCK_ID_W-1:0] followed_block_reg;
   reg running_reg;
@@ -68,11 +74,14 @@ module cpg_corr_dump_fv #(
   wire load = rst_n && warm_reg == 4'd15 && turn_state_reg == T_IDLE && begin_turn;
   wire go = turn_state_reg == T_CODE && go_now;
   wire start_turn = load && followed_turn && (!running_reg || restart);
+  wire stop_turn = load && followed_turn && running_reg && !restart && stop;
   wire done;
+  wire dump_valid;
   wire [`CPG_CTXB_W-1:0] save_ctx;
+  wire [`CPG_CORR_TURN_W-1:0] turn_len = stop_reg ? `CPG_CORR_LAG : `CPG_BLOCK_LEN;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!dp_rst_n) begin
       turn_state_reg <= T_IDLE;
     end else begin
       case (turn_state_reg)
@@ -88,7 +97,8 @@ module cpg_corr_dump_fv #(
   always @(posedge clk) begin
     if (load) begin
       followed_reg   <= followed_turn;
-      skip_first_reg <= followed_turn ? start_turn : free_skip_first;
+      skip_first_reg <= followed_turn ? start_turn : free_skip_first && !free_stop;
+      stop_reg       <= followed_turn ? stop_turn : free_stop;
       block_reg      <= followed_turn ? (start_turn ? free_block : followed_block_reg) : free_block;
     end
   end
@@ -107,10 +117,12 @@ module cpg_corr_dump_fv #(
   reg [     `CPG_CTXB_W-1:0] load_ctx;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!dp_rst_n) begin
       running_reg <= 1'b0;
     end else if (start_turn) begin
       running_reg <= 1'b1;
+    end else if (turn_state_reg == T_SAVE && followed_reg && stop_reg) begin
+      running_reg <= 1'b0;
     end
     if (load && followed_turn) begin
       followed_block_reg <= (start_turn ? free_block : followed_block_reg) + 1'b1;
@@ -151,16 +163,16 @@ module cpg_corr_dump_fv #(
   // Code and sample words are not modelled, so the window inputs are free
   cpg_corr_lane_dp u_dp (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (dp_rst_n),
       .load             (load),
       .go               (go),
       .load_ctx         (load_ctx),
       .load_freq        (free_freq),
       .load_rate        (free_rate),
       .load_code_rate   (free_code_rate),
-      .gen_enable       (1'b1),
+      .gen_enable       (!stop_reg),
       .skip_first       (skip_first_reg),
-      .turn_len         (`CPG_BLOCK_LEN),
+      .turn_len         (turn_len),
       .switch_mid       (switch_mid),
       .switch_offset    (switch_offset),
       .switch_freq      (free_freq),
@@ -191,7 +203,7 @@ module cpg_corr_dump_fv #(
       .sample_i         (6'd0),
       .sample_q         (6'd0),
       .sample_pop       (),
-      .dump_valid       (),
+      .dump_valid       (dump_valid),
       .dump_data        (),
       .snap_done        (),
       .snap_period      (),
@@ -210,7 +222,7 @@ module cpg_corr_dump_fv #(
   // ---------------------------------------------------------------------------
   // Followed channel: samples generated and accumulated since its start
   // ---------------------------------------------------------------------------
-  wire in_followed = rst_n && followed_reg && turn_state_reg != T_IDLE;
+  wire in_followed = dp_rst_n && followed_reg && turn_state_reg != T_IDLE;
   wire advance = in_followed && u_dp.advance;
   wire epoch = in_followed && u_dp.code_epoch;
   wire close = in_followed && u_dp.close9_reg;
@@ -315,6 +327,29 @@ module cpg_corr_dump_fv #(
 
       // and never a missed one
       if (accumulate && open_reg && corr_index_reg == open_index_reg) assert (close);
+
+      // A STOP turn sends the dumps whose epoch is before the stop sample and no other
+      if (followed_reg && stop_reg && turn_state_reg != T_IDLE) begin
+        assert (!epoch);
+        if (close) assert (open_index_reg != gen_index_reg);
+        if (turn_state_reg == T_SAVE) assert (!open_reg || open_index_reg == gen_index_reg);
+      end
+    end
+  end
+
+  // a time break drops the dumps not yet sent
+  reg broken_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || load) broken_reg <= 1'b0;
+    else if (halt) broken_reg <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && broken_reg) begin
+      assert (!dump_valid);
+      assert (turn_state_reg == T_IDLE && !u_dp.close9_reg && !u_dp.close10_reg);
+      assert (!u_dp.capture_valid_reg);
     end
   end
 
@@ -328,7 +363,7 @@ module cpg_corr_dump_fv #(
   // turn samples that have left stage 9
   wire [CW-1:0] drain = u_dp.drain_reg;
   wire [CW-1:0] passed = u_dp.running_reg ? (gen_count >= 9 ? gen_count - 9 : 0) :
-      u_dp.drain_reg != 0 ? `CPG_BLOCK_LEN + 1 - drain : `CPG_BLOCK_LEN;
+      u_dp.drain_reg != 0 ? turn_len + 1 - drain : turn_len;
   wire between = turn_state_reg == T_IDLE || !followed_reg;
   wire waiting = followed_reg && (turn_state_reg == T_LOAD || turn_state_reg == T_CODE);
   wire [CW-1:0] skip_lag = skip_first_reg ? LAG : {CW{1'b0}};
@@ -343,8 +378,8 @@ module cpg_corr_dump_fv #(
   always @(posedge clk) begin
     if (rst_n) begin
       assert (turn_state_reg <= T_SAVE);
-      if (turn_state_reg != T_IDLE) assert (u_dp.gen_count_reg <= `CPG_BLOCK_LEN);
-      if (u_dp.running_reg) assert (u_dp.gen_count_reg < `CPG_BLOCK_LEN);
+      if (turn_state_reg != T_IDLE) assert (u_dp.gen_count_reg <= turn_len);
+      if (u_dp.running_reg) assert (u_dp.gen_count_reg < turn_len);
       if (turn_state_reg != T_RUN) begin
         assert (!u_dp.running_reg && u_dp.drain_reg == 0 && !u_dp.done_reg);
         assert (u_dp.stage_valid_reg == 0);
@@ -357,10 +392,10 @@ module cpg_corr_dump_fv #(
               assert (u_dp.stage_count_reg[(stage-1)*TW+:TW] == u_dp.gen_count_reg - stage);
             end
           end else if (u_dp.drain_reg != 0) begin
-            assert (u_dp.drain_reg <= 10 && u_dp.gen_count_reg == `CPG_BLOCK_LEN);
+            assert (u_dp.drain_reg <= 10 && u_dp.gen_count_reg == turn_len);
             assert (u_dp.stage_valid_reg[stage] == (stage + u_dp.drain_reg >= 11));
             if (stage + u_dp.drain_reg >= 11) begin
-              assert (u_dp.stage_count_reg[(stage-1)*TW+:TW] == 1034 - stage - u_dp.drain_reg);
+              assert (u_dp.stage_count_reg[(stage-1)*TW+:TW] == turn_len + 10 - stage - u_dp.drain_reg);
             end
           end else begin
             assert (u_dp.stage_valid_reg[stage] == 1'b0 || u_dp.gen_count_reg == 0);
@@ -392,7 +427,7 @@ module cpg_corr_dump_fv #(
       end else begin
         assert (turn_base[CW-1:0] == start_base_reg + gen_base_reg);
         assert (followed_block_reg == block_reg + 1'b1);
-        assert (gen_index_reg == gen_base_reg + gen_count);
+        assert (gen_index_reg == gen_base_reg + (stop_reg ? {CW{1'b0}} : gen_count));
         assert (gen_base_reg - corr_base_reg == LAG - skip_lag);
         if (skip_first_reg) assert (gen_base_reg == 0 && corr_base_reg == 0);
         assert (u_dp.pend_valid_reg == open_reg);
