@@ -7,8 +7,8 @@ import numpy as np
 from . import codes
 from .defs import DEFS
 from .lane import correlate, snapshots
-from .nco import (BAND_L1, BAND_L5, BLOCK, ONE_CHIP, Channel, Correction, Schedule, Segment,
-                  Target, signed, wrap)
+from .nco import (BAND_L1, BAND_L5, BLOCK, FRAC_W, ONE_CHIP, Channel, Correction, Schedule,
+                  Segment, Target, signed, wrap)
 from .signal import (Satellite, aiding_ratio, band_samples, nominal_code_rate, tracking_stream,
                      truth_state)
 
@@ -128,6 +128,10 @@ class LaneCase:
         contexts = [channel.block_states[block].pack()
                     for block in range(self.first_block, self.first_block + self.blocks + 1)]
         hexfile("context.hex", contexts, DEFS["NCO_STATE_W"])
+        starts = [channel.state_at(BLOCK * block)
+                  for block in range(self.first_block, self.first_block + self.blocks)]
+        hexfile("block_start.hex", [state.pack() for state, _ in starts], DEFS["NCO_STATE_W"])
+        hexfile("block_rate.hex", [g_rate for _, g_rate in starts], FRAC_W)
 
         with open(os.path.join(folder, "case.txt"), "w") as handle:
             handle.write(f"name {self.name}\n")
@@ -322,6 +326,81 @@ def case_stale_correction():
     return case, [("ignored", start + 3), ("applied", start + 25)]
 
 
+def state_entering(case, block):
+    """NCO state at the first sample of a block, before its events."""
+    channel = Channel(case.target, case.schedule)
+    channel.integrate(BLOCK * (block + 1))
+    return channel.block_states[block]
+
+
+def correction_edges(case):
+    """Corrections at the edges of their arithmetic, each applied before the next is written."""
+    start = case.first_block
+    run = case.schedule.run
+    schedule = case.schedule
+    state = schedule.state
+    switch = BLOCK * (start + 15) + 500
+    scale = 2 if case.target.band == BAND_L1 else 1
+    schedule.segments = [
+        Segment(start=scale * BLOCK * (start + 12), freq=state.freq_p - (3 << 40),
+                rate=state.rate_p + (1 << 28), jerk=-4000, code=state.code_seg - 5000),
+        Segment(start=scale * switch, freq=state.freq_p + (1 << 41), rate=state.rate_p - (1 << 29),
+                jerk=2500, code=state.code_seg + 9000),
+    ]
+    # due block, first block that sees it, dF, dR, dG; a dF of None is worked out below
+    plan = [
+        (start, start, 3 << 40, -(5 << 24), 123456),
+        (start + 3, start + 2, None, (1 << 47) - 1, (1 << 31) - 1),
+        (start + 4, start + 4, -(1 << 63), -(1 << 47), -(1 << 31)),
+        (start + 6, start + 8, 7 << 30, 0, (1 << 31) - 1),
+        (start + 9, start + 9, 0, 1 << 20, 5),
+        (start + 12, start + 11, -(9 << 38), 3 << 26, -77),
+        (start + 15, start + 15, 5 << 38, -(3 << 26), 999),
+        (start + 18, start + 17, None, 0, -4321),
+        (start + 22, start + 20, 0, -(1 << 40), 0),
+    ]
+    schedule.corrections = []
+    for number, (block, visible, dfreq, drate, dcode) in enumerate(plan):
+        if dfreq is None:
+            before = state_entering(case, block)
+            if number == 1:
+                # F_o then wraps past 2^63 half way through the block
+                dfreq = signed((1 << 63) - (1 << 48) - before.freq_o, 64)
+            else:
+                # F changes sign at the block start
+                dfreq = signed(-2 * before.freq, 64)
+        schedule.corrections.append(Correction(seq=number + 1, run=run, block=block, dfreq=dfreq,
+                                               drate=drate, dcode=dcode, visible_block=visible))
+    return [("applied", max(entry.block, entry.visible_block, start + 1))
+            for entry in schedule.corrections] + [("switch", BLOCK * (start + 12))]
+
+
+def case_correction_edges():
+    start = 400000
+    case = base_case("correction_edges", BAND_L1, codes.ca_code(19), 18, start, 28,
+                     doppler=2480.0, rate=0.5, channel_id=3, spacing=(4, 10))
+    case.description = """Nine corrections at the edges of their arithmetic: one due at the START
+    block, the largest and most negative dF, dR and dG, F_o wrapping past 2^63 inside
+    a block, G_dll wrapping, one two blocks late, one on a block whose first sample
+    switches segment, one in a block with a switch at sample 500, one that turns
+    F negative, and one of dR alone."""
+    corners = correction_edges(case)
+    add_epochs(case, 2 * BLOCK * (start + 5) + 2 * 250, 3)
+    return case, corners
+
+
+def case_correction_edges_l5():
+    rng = np.random.default_rng(19)
+    start = 1800000
+    case = base_case("correction_edges_l5", BAND_L5, codes.random_code(10230, rng), 19, start, 28,
+                     doppler=-1720.0, rate=-0.4, channel_id=31, spacing=(2, 5))
+    case.description = """The corrections of correction_edges on an L5 channel with a random
+    10230-chip code."""
+    corners = correction_edges(case)
+    add_epochs(case, BLOCK * (start + 7) + 2 * 311, 3)
+    return case, corners
+
+
 def case_invalid_block():
     start = 700000
     blocks = 44
@@ -342,6 +421,8 @@ CASES = {
     "correction_k2": case_correction_k2,
     "stale_correction": case_stale_correction,
     "invalid_block": case_invalid_block,
+    "correction_edges": case_correction_edges,
+    "correction_edges_l5": case_correction_edges_l5,
 }
 
 
@@ -364,7 +445,8 @@ def check_corners(case, corners, channel, dumps):
         if kind in ("applied", "ignored"):
             before = channel.block_states[value]
             after, _ = channel.state_at(BLOCK * value)
-            changed = after.code_dll != before.code_dll
+            changed = ((after.freq_o, after.rate_o, after.code_dll) !=
+                       (before.freq_o, before.rate_o, before.code_dll))
             if changed != (kind == "applied"):
                 errors.append(f"correction at block {value} {'not ' if kind == 'applied' else ''}applied")
     return errors

@@ -228,6 +228,11 @@ def check_lane_case(name):
         if offset in reference["block_entry"] and context != reference["block_entry"][offset]:
             errors.append(f"context of block {block} differs")
             break
+    for block in range(case.first_block, case.first_block + case.blocks):
+        offset = BLOCK * block - case.first_sample
+        if channel.state_at(BLOCK * block) != reference["states"][offset]:
+            errors.append(f"state at the start of block {block} differs")
+            break
     return errors
 
 

@@ -86,12 +86,17 @@ class TrackedChannel:
             flags |= flag("SEC_CHIP")
         if self.target.band:
             flags |= flag("BAND")
+        if any(self.opened <= BLOCK * block < epoch_sample for block in self.nco.late_corrections):
+            flags |= flag("LATE_CORR")
+        if any(self.opened <= sample < epoch_sample for sample in self.nco.late_segments):
+            flags |= flag("SEG_LATE")
         sums = [(int(wrap_signed(sign * int(self.open[tap, 0]), ACC_W)),
                  int(wrap_signed(sign * int(self.open[tap, 1]), ACC_W))) for tap in range(NUM_TAPS)]
         dump = Dump(channel=self.channel_id, run=self.schedule.run, period=state.period,
                     index=epoch_sample, sums=sums, flags=flags)
         self.dumps.append(dump)
         self.first_dump = False
+        self.opened = epoch_sample
         self.open[:] = 0
         if self.loop is not None:
             correction = self.loop.dump(dump)
@@ -102,6 +107,10 @@ class TrackedChannel:
         flags = 1 << DEFS["SFLAG_VALID"]
         if not valid:
             flags |= 1 << DEFS["SFLAG_INVALID_BLOCK"]
+        if sample >> 10 in self.nco.late_corrections:
+            flags |= 1 << DEFS["SFLAG_LATE_CORR"]
+        if sample >> 10 in {late >> 10 for late in self.nco.late_segments}:
+            flags |= 1 << DEFS["SFLAG_SEG_LATE"]
         count = 2 * sample if self.target.band == 0 else sample
         snap = self.nco.snapshot(self.channel_id, number, count, flags)
         self.snapshots.append(snap)
