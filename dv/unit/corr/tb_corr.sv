@@ -1,6 +1,7 @@
 // Lane-level testbench for cpg_corr, driven by a case file
 `timescale 1ns / 1ps
 `include "cpg_defs.vh"
+`include "cpg_corr_defs.vh"
 
 module tb_corr;
 
@@ -222,6 +223,12 @@ module tb_corr;
     return target * 1024 + secondary * 512 + word;
   endfunction
 
+  // NCO state of a model case at each block start, after and before its events
+  int                          state_channel = -1;
+  logic [`CPG_NCO_STATE_W-1:0] state_start        [int];
+  logic [`CPG_CODE_RATE_W-1:0] state_rate         [int];
+  logic [`CPG_NCO_STATE_W-1:0] state_entry        [int];
+
   task automatic clear_case();
     lanes_used.delete();
     stall_start.delete();
@@ -410,6 +417,9 @@ module tb_corr;
     logic [`CPG_DUMP_W-1:0] dumps[0:1023];
     logic [`CPG_SNAP_W-1:0] snaps[0:1023];
     logic [11:0] samples[0:262143];
+    logic [`CPG_NCO_STATE_W-1:0] starts[0:4095];
+    logic [`CPG_CODE_RATE_W-1:0] rates[0:4095];
+    logic [`CPG_NCO_STATE_W-1:0] entries[0:4096];
     int ch, nseg, ncorr, ndump, nsnap, nsample;
     $readmemh({dir, "/params.hex"}, params);
     $readmemh({dir, "/tcfg.hex"}, tcfg_word);
@@ -423,6 +433,9 @@ module tb_corr;
     $readmemh({dir, "/dumps.hex"}, dumps);
     $readmemh({dir, "/snapshots.hex"}, snaps);
     $readmemh({dir, "/samples.hex"}, samples);
+    $readmemh({dir, "/block_start.hex"}, starts);
+    $readmemh({dir, "/block_rate.hex"}, rates);
+    $readmemh({dir, "/context.hex"}, entries);
     band          = int'(params[0]);
     ch            = int'(params[1]);
     first_block   = int'(params[3]);
@@ -456,10 +469,24 @@ module tb_corr;
     end
     for (int n = 0; n < ncorr; n++) begin
       ctab_entry_t e;
+      longint due;
       e.vis  = int'(corr_visible[n]);
       e.word = corrections[n];
       ctab_q[ch].push_back(e);
+      // late when first seen after its block, or due at the START block
+      due = longint'(corrections[n][`CPG_CORR_BLOCK]);
+      if (corrections[n][`CPG_CORR_RUN] == params[2][`CPG_RUN_W-1:0] &&
+          (longint'(e.vis) > due || due <= longint'(first_block))) begin
+        count_late_corr++;
+      end
     end
+    state_channel = ch;
+    for (int k = 0; k < int'(params[4]); k++) begin
+      state_start[first_block+k] = starts[k];
+      state_rate[first_block+k]  = rates[k];
+      state_entry[first_block+k] = entries[k];
+    end
+    state_entry[first_block+int'(params[4])] = entries[int'(params[4])];
     for (int n = 0; n < ndump; n++) exp_dump[ch].push_back(dumps[n]);
     for (int n = 0; n < nsnap; n++) exp_snap[ch].push_back(snaps[n]);
     // an invalid block marks its zero samples as missing, or its first sample if none is
@@ -898,6 +925,144 @@ module tb_corr;
   end
 
   // ---------------------------------------------------------------------------
+  // NCO state of a model case, bit for bit at every block start
+  // ---------------------------------------------------------------------------
+  // Each turn of the case channel loads the running context and the block-start
+  // values of F, the F step and G, which must equal the model's state after the
+  // block's correction and segment switch. The prediction context written back
+  // must equal the model's state entering the next block.
+  int state_turns = 0;
+  int state_stores = 0;
+  int corr_blocks_checked = 0;
+
+  function automatic logic [`CPG_FREQ_W-1:0] rate_step(input [`CPG_NCO_STATE_W-1:0] state);
+    return `CPG_FREQ_W'($signed(state[`CPG_NCO_RATE_P]) >>> `CPG_RATE_SHIFT) +
+        `CPG_FREQ_W'($signed(state[`CPG_NCO_RATE_O]) >>> `CPG_RATE_SHIFT);
+  endfunction
+
+  // The running context keeps the noise LFSR of the next sample to correlate, which is
+  // CPG_CORR_LAG samples before the block start
+  function automatic logic [`CPG_PN_W-1:0] lfsr_after(input [`CPG_PN_W-1:0] seed, input int steps);
+    logic [`CPG_PN_W-1:0] state;
+    state = seed;
+    repeat (steps) state = {state[`CPG_PN_W-2:0], state[22] ^ state[17]};
+    return state;
+  endfunction
+
+  // a correction was applied where the model's offset part changes at the block start
+  function automatic bit corrected(int blk);
+    logic [`CPG_NCO_STATE_W-1:0] entering;
+    logic [`CPG_NCO_STATE_W-1:0] started;
+    entering = state_entry[blk];
+    started  = state_start[blk];
+    return entering[`CPG_NCO_FREQ_O] != started[`CPG_NCO_FREQ_O] ||
+        entering[`CPG_NCO_RATE_O] != started[`CPG_NCO_RATE_O] ||
+        entering[`CPG_NCO_CODE_DLL] != started[`CPG_NCO_CODE_DLL];
+  endfunction
+
+  task automatic check_turn(input int ch, input int blk, input [`CPG_CTXB_W-1:0] ctx,
+                            input [`CPG_FREQ_W-1:0] freq, input [`CPG_FREQ_W-1:0] step,
+                            input [`CPG_CODE_RATE_W-1:0] code_rate);
+    logic [`CPG_NCO_STATE_W-1:0] want;
+    logic [`CPG_NCO_STATE_W-1:0] last;
+    if (ch != state_channel || !state_start.exists(blk)) return;
+    want = state_start[blk];
+    if (state_start.exists(blk - 1)) begin
+      last = state_start[blk-1];
+      want[`CPG_NCO_PN] = lfsr_after(last[`CPG_NCO_PN], `CPG_BLOCK_LEN - `CPG_CORR_LAG);
+    end
+    state_turns++;
+    if (corrected(blk)) corr_blocks_checked++;
+    if (ctx[`CPG_CTXB_PHASE] !== want[`CPG_NCO_PHASE] ||
+        ctx[`CPG_CTXB_CODE_FRAC] !== want[`CPG_NCO_CODE_FRAC] ||
+        ctx[`CPG_CTXB_CODE_CHIP] !== want[`CPG_NCO_CODE_CHIP] ||
+        ctx[`CPG_CTXB_CODE_PERIOD] !== want[`CPG_NCO_CODE_PERIOD] ||
+        ctx[`CPG_CTXB_SEC_INDEX] !== want[`CPG_NCO_SEC_INDEX] ||
+        ctx[`CPG_CTXB_PN] !== want[`CPG_NCO_PN] ||
+        freq !== want[`CPG_NCO_FREQ_P] + want[`CPG_NCO_FREQ_O] || step !== rate_step(
+            want
+        ) || code_rate !== state_rate[blk]) begin
+      $error("channel %0d NCO state at the start of block %0d differs from the model", ch, blk);
+      $display("  got  P %h C %h.%h.%h sec %0d pn %h", ctx[`CPG_CTXB_PHASE],
+               ctx[`CPG_CTXB_CODE_PERIOD], ctx[`CPG_CTXB_CODE_CHIP], ctx[`CPG_CTXB_CODE_FRAC],
+               ctx[`CPG_CTXB_SEC_INDEX], ctx[`CPG_CTXB_PN]);
+      $display("  want P %h C %h.%h.%h sec %0d pn %h", want[`CPG_NCO_PHASE],
+               want[`CPG_NCO_CODE_PERIOD], want[`CPG_NCO_CODE_CHIP], want[`CPG_NCO_CODE_FRAC],
+               want[`CPG_NCO_SEC_INDEX], want[`CPG_NCO_PN]);
+      $display("  got  F %h step %h G %h", freq, step, code_rate);
+      $display("  want F %h step %h G %h", want[`CPG_NCO_FREQ_P] + want[`CPG_NCO_FREQ_O],
+               rate_step(want), state_rate[blk]);
+      errors++;
+    end
+  endtask
+
+  task automatic check_store(input int ch, input int blk, input [`CPG_CTXA_W-1:0] ctx);
+    logic [`CPG_NCO_STATE_W-1:0] want;
+    if (ch != state_channel || !state_entry.exists(blk + 1) || !state_start.exists(blk)) return;
+    want = state_entry[blk+1];
+    state_stores++;
+    if (ctx[`CPG_CTXA_FREQ_P] !== want[`CPG_NCO_FREQ_P] ||
+        ctx[`CPG_CTXA_FREQ_O] !== want[`CPG_NCO_FREQ_O] ||
+        ctx[`CPG_CTXA_RATE_P] !== want[`CPG_NCO_RATE_P] ||
+        ctx[`CPG_CTXA_RATE_O] !== want[`CPG_NCO_RATE_O] ||
+        ctx[`CPG_CTXA_JERK] !== want[`CPG_NCO_JERK] ||
+        ctx[`CPG_CTXA_CODE_SEG] !== want[`CPG_NCO_CODE_SEG] ||
+        ctx[`CPG_CTXA_CODE_DLL] !== want[`CPG_NCO_CODE_DLL]) begin
+      $error("channel %0d prediction context after block %0d differs from the model", ch, blk);
+      $display("  got  Fp %h Fo %h Rp %h Ro %h J %h Gseg %h Gdll %h", ctx[`CPG_CTXA_FREQ_P],
+               ctx[`CPG_CTXA_FREQ_O], ctx[`CPG_CTXA_RATE_P], ctx[`CPG_CTXA_RATE_O],
+               ctx[`CPG_CTXA_JERK], ctx[`CPG_CTXA_CODE_SEG], ctx[`CPG_CTXA_CODE_DLL]);
+      $display("  want Fp %h Fo %h Rp %h Ro %h J %h Gseg %h Gdll %h", want[`CPG_NCO_FREQ_P],
+               want[`CPG_NCO_FREQ_O], want[`CPG_NCO_RATE_P], want[`CPG_NCO_RATE_O],
+               want[`CPG_NCO_JERK], want[`CPG_NCO_CODE_SEG], want[`CPG_NCO_CODE_DLL]);
+      errors++;
+    end
+  endtask
+
+  // Reads the lane's load and the prep's write-back, inside the design
+  for (genvar l = 0; l < 2; l++) begin : g_state_l1
+    always @(posedge clk) begin
+      if (rst_n && state_channel >= 0) begin
+        if (u_dut.g_l1_lane[l].u_lane.load_now &&
+            u_dut.g_l1_lane[l].u_lane.plan_kind == `CPG_PLAN_RUN) begin
+          check_turn(int'(u_dut.g_l1_lane[l].u_lane.plan_global_channel),
+                     int'(u_dut.g_l1_lane[l].u_lane.plan_block), u_dut.g_l1_lane[l].u_lane.load_ctx,
+                     u_dut.g_l1_lane[l].u_lane.plan_freq, u_dut.g_l1_lane[l].u_lane.plan_rate,
+                     u_dut.g_l1_lane[l].u_lane.plan_code_rate);
+        end
+        if (u_dut.g_l1_lane[l].u_lane.u_prep.ctxa_write) begin
+          check_store(int'(u_dut.g_l1_lane[l].u_lane.u_prep.global_channel),
+                      int'(u_dut.g_l1_lane[l].u_lane.u_prep.block_reg),
+                      u_dut.g_l1_lane[l].u_lane.u_prep.ctxa_wdata);
+        end
+      end
+    end
+  end
+
+  if (L5_EN) begin : g_state_l5
+    for (genvar l = 2; l < 4; l++) begin : g_lane
+      always @(posedge clk) begin
+        if (rst_n && state_channel >= 0) begin
+          if (u_dut.g_l5.g_l5_lane[l].u_lane.load_now &&
+              u_dut.g_l5.g_l5_lane[l].u_lane.plan_kind == `CPG_PLAN_RUN) begin
+            check_turn(int'(u_dut.g_l5.g_l5_lane[l].u_lane.plan_global_channel),
+                       int'(u_dut.g_l5.g_l5_lane[l].u_lane.plan_block),
+                       u_dut.g_l5.g_l5_lane[l].u_lane.load_ctx,
+                       u_dut.g_l5.g_l5_lane[l].u_lane.plan_freq,
+                       u_dut.g_l5.g_l5_lane[l].u_lane.plan_rate,
+                       u_dut.g_l5.g_l5_lane[l].u_lane.plan_code_rate);
+          end
+          if (u_dut.g_l5.g_l5_lane[l].u_lane.u_prep.ctxa_write) begin
+            check_store(int'(u_dut.g_l5.g_l5_lane[l].u_lane.u_prep.global_channel),
+                        int'(u_dut.g_l5.g_l5_lane[l].u_lane.u_prep.block_reg),
+                        u_dut.g_l5.g_l5_lane[l].u_lane.u_prep.ctxa_wdata);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Interrupt pulses, counted since the last reset
   // ---------------------------------------------------------------------------
   int irq_overrun = 0;
@@ -1168,6 +1333,23 @@ module tb_corr;
           $error("lane %0d over the turn overhead with single-cycle lookups", l);
           errors++;
         end
+      end
+    end
+
+    // every block of a model case checked at its start and its write-back
+    if (state_channel >= 0) begin
+      int corr_blocks;
+      corr_blocks = 0;
+      foreach (state_start[k]) corr_blocks += corrected(k);
+      $display(
+          "channel %0d: NCO state checked at %0d block starts (%0d with a correction), %0d write-backs",
+          state_channel, state_turns, corr_blocks_checked, state_stores);
+      if (state_turns != state_start.size() || state_stores != state_start.size() ||
+          corr_blocks_checked != corr_blocks) begin
+        $error(
+            "NCO state checked at %0d block starts and %0d write-backs of %0d, %0d of %0d corrections",
+            state_turns, state_stores, state_start.size(), corr_blocks_checked, corr_blocks);
+        errors++;
       end
     end
 

@@ -216,6 +216,18 @@ corr_model_invalid_block_TOP := tb_corr
 corr_model_invalid_block_ARGS := +model_case=invalid_block +root=$(abspath .)
 corr_model_invalid_block_SEED := 30
 
+TESTS += corr_model_correction_edges
+corr_model_correction_edges_FILES := dv/unit/corr/files.f
+corr_model_correction_edges_TOP := tb_corr
+corr_model_correction_edges_ARGS := +model_case=correction_edges +root=$(abspath .)
+corr_model_correction_edges_SEED := 36
+
+TESTS += corr_model_correction_edges_l5
+corr_model_correction_edges_l5_FILES := dv/unit/corr/files.f
+corr_model_correction_edges_l5_TOP := tb_corr_l5
+corr_model_correction_edges_l5_ARGS := +model_case=correction_edges_l5 +root=$(abspath .)
+corr_model_correction_edges_l5_SEED := 37
+
 TESTS += corr_l5_overrun
 corr_l5_overrun_FILES := dv/unit/corr/files.f
 corr_l5_overrun_TOP := tb_corr_l5
