@@ -278,6 +278,7 @@ changed the design or its specification.
        held back, where the correlator's rules call it due and apply it late.
        The lane tests the sign of the block less the due block.
      - minor
-     - Not fixed (known issues).
-     - ``corr_due_wrap`` and the ``due`` proof of ``corr_apply``, both listed
-       as known failures.
+     - Fixed: the lane tests the due block less the block, for corrections
+       and commands alike.
+     - ``corr_due_wrap``, ``corr_cmd_due_wrap`` and both proofs of
+       ``corr_apply``.

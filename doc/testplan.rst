@@ -304,8 +304,13 @@ The correlator's unit testbench runs the model's lane cases, which cover code
 epochs on a block's first and last sample, a dump across blocks, the Doppler
 crossing zero while the code NCO wraps on a block's last sample, a segment
 switch, a code epoch and a measurement epoch on one sample, a correction
-applied at block ``k + 2``, a stale correction from an earlier run and an
-invalid block. The model's README describes them and their files.
+applied at block ``k + 2``, a stale correction from an earlier run, an
+invalid block, and corrections at the edges of their arithmetic on both bands
+(``corr_model_correction_edges`` and ``corr_model_correction_edges_l5``). In
+every lane case the testbench also compares the NCO state bit for bit at each
+block start of the case's channel, after the block's correction and segment
+switch, and the prediction context the lane writes back for the next block.
+The model's README describes them and their files.
 
 Front-end statistics
 ~~~~~~~~~~~~~~~~~~~~
@@ -688,29 +693,39 @@ assertion in the bound checkers, so the simulation tests check it too.
 
    * - ``corr_dump.periods``
      - for one channel of a lane, with turns of other channels between its
-       own, free code phase, rate and code length and epochs at least 1,056
-       samples apart: every dump closes exactly on its epoch sample, sums
-       exactly the samples since the previous epoch or the start, carries the
-       ended period's count, its epoch index and the first dump's PARTIAL
-       flag, and no epoch meets an open dump
+       own, STOP turns, time breaks at any cycle, free code phase, rate and
+       code length and epochs at least 1,056 samples apart: every dump closes
+       exactly on its epoch sample, sums exactly the samples since the
+       previous epoch or the start, carries the ended period's count, its
+       epoch index and the first dump's PARTIAL flag, and no epoch meets an
+       open dump. A STOP turn sends every dump whose epoch is before the stop
+       sample and no other, and no dump leaves the datapath after a time
+       break until the next turn.
      - the real lane datapath at full width, unbounded by induction (depth
-       26); STOP turns, time breaks and the NCO's wrap arithmetic left out,
-       sample counts modulo 4096
+       26). The sums' values are not modelled, because the sample and code
+       words are free, and neither is where the code NCO places an epoch.
+       Sample counts are compared modulo 4096. The lane tests check sums and
+       epoch positions against the models.
 
    * - ``corr_apply.once``
      - at every decision the lane applies a correction exactly when the rules
-       say (own run, not seen with this sequence number, due, not in a START
-       block), the late flag is set when it is late, the seen flag and
-       sequence number written back equal the rule, and a correction is
-       applied at most once per run while the table holds it
+       say (own run, not seen with this sequence number, due by the signed
+       32-bit test of the due block less the block, not in a START block),
+       the late flag is set when it is late, the seen flag and sequence
+       number written back equal the rule, and a correction is applied at
+       most once per run while the table holds it
      - ``cpg_corr_prep`` with 3 channels, the MAC program cut, lookups,
-       commands, table writes, halts and resets free, unbounded by induction
-       (depth 24)
+       commands, table writes, halts and turn timing free after a reset at
+       the start, unbounded by induction (depth 24)
    * - ``corr_apply.due``
-     - the same harness with the specification's due rule (the block less
-       the due block, as a signed 32-bit number, zero or negative)
-     - known failure at a difference of exactly 2^31 blocks (see the known
-       issues)
+     - the properties of ``once``, and a due correction is applied within
+       one block: at most one block ends while the followed entry is due, of
+       the channel's run and not applied, counted from its last write or the
+       channel's START (the entry written after the channel's lookup in its
+       due block). The same bound holds counted from the lane's last answer
+       instead of the table, which is the form of the unit checker's
+       ``corr_due_applied``.
+     - the same harness, unbounded by induction (depth 24)
 
 Mutants M013, M016 and M032 are proved equivalent with eqy by the proofs in
 ``dv/formal/mutants``, which build the mutated copy from the table row.

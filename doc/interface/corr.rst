@@ -317,10 +317,14 @@ a lane at once.
 Together they cover code epochs on the first and last sample of a block, dumps
 across turns, Doppler crossing zero in the block where the code wraps on the last
 sample, a segment switch, a code epoch and a measurement epoch on one sample,
-corrections applied at k + 2 exactly once, a correction of an earlier run ignored
-after a restart, late starts, corrections and segments, an invalid block, an
-overrun from a stalled dump FIFO, a time break, a reset in mid traffic, both L5
-lanes, random commands, corrections and segments on six channels, and every
-channel of a lane at the nominal sample rate, once more with single-cycle
-lookups for the overhead bound. The bound checker counts the samples of every
-dump and asserts that they are exactly the samples of its code period.
+corrections applied at k + 2 exactly once, corrections at the edges of their
+arithmetic with the NCO state compared at every block start, commands and
+corrections seen first 2^31 blocks before their block (and one either side for
+commands), a correction of an earlier run ignored after a restart, late starts,
+corrections and segments, an invalid block, an overrun from a stalled dump FIFO,
+a time break, a reset in mid traffic, both L5 lanes, random commands,
+corrections and segments on six channels, and every channel of a lane at the
+nominal sample rate, once more with single-cycle lookups for the overhead bound.
+The bound checker counts the samples of every dump and asserts that they are
+exactly the samples of its code period, and that a correction answered due, of
+the channel's run and not yet applied, is applied before a second block ends.
