@@ -204,9 +204,15 @@ module cpg_gen_nco_jump_chk (
     input [10:0] in_steps,
     input [13:0] in_code_len,
     input [13:0] in_chip,
-    input        stage2_valid,
-    input [54:0] stage2_code,
-    input [13:0] stage2_len
+    input        stage1_valid,
+    input [10:0] stage1_steps,
+    input [10:0] stage1_steps_copy,
+    input [18:0] stage1_ramp,
+    input [18:0] stage1_ramp_copy,
+    input        stage3_valid,
+    input [14:0] stage3_chip,
+    input [ 1:0] stage3_carry,
+    input [13:0] stage3_len
 );
 
   steps_in_range :
@@ -220,8 +226,13 @@ module cpg_gen_nco_jump_chk (
 
   one_wrap_at_most :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage2_valid |-> stage2_code < {stage2_len, 41'd0})
+      stage3_valid |-> stage3_chip + {13'd0, stage3_carry} < {stage3_len, 1'b0})
   else $error("jump wraps the code more than once");
+
+  operand_copies_equal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage1_valid |-> stage1_steps_copy == stage1_steps && stage1_ramp_copy == stage1_ramp)
+  else $error("slice products formed from a stale copy of n or the ramp");
 
 endmodule
 
@@ -251,13 +262,19 @@ bind cpg_gen cpg_gen_chk #(
 );
 
 bind cpg_gen_nco_jump cpg_gen_nco_jump_chk u_cpg_gen_nco_jump_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .in_valid    (in_valid),
-    .in_steps    (in_steps),
-    .in_code_len (in_code_len),
-    .in_chip     (in_state[501:488]),
-    .stage2_valid(valid_reg[2]),
-    .stage2_code (code2_reg),
-    .stage2_len  (len2_reg)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .in_valid         (in_valid),
+    .in_steps         (in_steps),
+    .in_code_len      (in_code_len),
+    .in_chip          (in_state[501:488]),
+    .stage1_valid     (valid_reg[1]),
+    .stage1_steps     (steps1_reg),
+    .stage1_steps_copy(steps_copy1_reg),
+    .stage1_ramp      (ramp1_reg),
+    .stage1_ramp_copy (ramp_copy1_reg),
+    .stage3_valid     (valid_reg[3]),
+    .stage3_chip      (chip3_reg),
+    .stage3_carry     (chip_carry3_reg),
+    .stage3_len       (len3_reg)
 );

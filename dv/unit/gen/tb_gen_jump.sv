@@ -4,6 +4,8 @@
 module tb_gen_jump;
 
   localparam SW = 590;
+  // cycles from a jump entering to its result
+  localparam LATENCY = 6;
 
   string          test_name;
   int             jumps;
@@ -156,6 +158,11 @@ module tb_gen_jump;
   logic [SW-1:0] expect_state[$];
   bit            expect_wrap [$];
   logic [  15:0] expect_tag  [$];
+  int            entry_cycle [$];
+
+  always @(posedge clk) begin
+    if (rst_n && in_valid) entry_cycle.push_back(cycles);
+  end
 
   always @(posedge clk) begin
     if (rst_n && out_valid) begin
@@ -169,6 +176,9 @@ module tb_gen_jump;
         wrap  = expect_wrap.pop_front();
         tag   = expect_tag.pop_front();
         checked++;
+        if (cycles - entry_cycle.pop_front() != LATENCY) begin
+          fail($sformatf("jump %0d: result not %0d cycles after its entry", tag, LATENCY));
+        end
         if (out_tag !== tag) begin
           fail($sformatf("tag %0d, expected %0d", out_tag, tag));
         end
