@@ -104,7 +104,7 @@ module cpg_chan_ff #(
   localparam [1:0] LK_DONE = 2'd3;
 
   // The pipelines behind the recurrence are empty this long after the last piece
-  localparam [3:0] DRAIN_CYCLES = 4'd12;
+  localparam [3:0] DRAIN_CYCLES = 4'd14;
   // Longest wait for an absent head segment, above the 1,024-cycle fetch retry
   localparam [11:0] SEG_WAIT_CYCLES = 12'd4095;
 
@@ -144,20 +144,52 @@ module cpg_chan_ff #(
   reg [FW-1:0] bin_offset_reg;
   reg [RW-1:0] rate_offset_reg;
 
-  // recurrence at the start of block blk_reg
+  // recurrence at the start of block blk_reg, each 64-bit word in two halves
   reg [BW-1:0] blk_reg;
-  reg [FW-1:0] freq_p_reg;
-  reg [FW-1:0] freq_o_reg;
-  reg [RW-1:0] rate_p_reg;
-  reg [RW-1:0] rate_o_reg;
+  reg [31:0] freq_p_low_reg;
+  reg [31:0] freq_p_high_reg;
+  reg [31:0] freq_o_low_reg;
+  reg [31:0] freq_o_high_reg;
+  reg [31:0] rate_p_low_reg;
+  reg [31:0] rate_p_high_reg;
+  reg [31:0] rate_o_low_reg;
+  reg [31:0] rate_o_high_reg;
   reg [JW-1:0] jerk_reg;
   reg [GW-1:0] code_seg_reg;
+  wire [RW-1:0] rate_o = {rate_o_high_reg, rate_o_low_reg};
   reg fresh_reg;
   reg split_reg;
   reg late_reg;
   reg starved_reg;
   reg [11:0] wait_reg;
   reg [3:0] drain_reg;
+
+  // adds pending on the high halves
+  reg freq_p_step_reg;
+  reg freq_p_carry_reg;
+  reg freq_o_step_reg;
+  reg [31:0] freq_o_addend_reg;
+  reg freq_o_carry_reg;
+  reg rate_p_up_reg;
+  reg rate_p_down_reg;
+  reg [31:0] rate_o_addend_reg;
+  reg rate_o_carry_reg;
+  reg [1:0] rate_p_top_reg;
+  reg [1:0] rate_o_top_reg;
+
+  // piece on its way to the pipelines, low halves first
+  reg early_valid_reg;
+  reg early_back_reg;
+  reg early_head_reg;
+  reg [31:0] early_freq_p_low_reg;
+  reg [31:0] early_freq_o_low_reg;
+  reg [31:0] early_rate_p_low_reg;
+  reg [31:0] early_head_freq_reg;
+  reg [31:0] early_head_rate_reg;
+  reg [31:0] early_offset_reg;
+  reg early_carry_reg;
+  reg [GW-1:0] early_code_seg_reg;
+  reg [12:0] early_steps_reg;
 
   // piece handed to the pipelines
   reg piece_valid_reg;
@@ -231,7 +263,7 @@ module cpg_chan_ff #(
       .enable          (state_reg == ST_RUN),
       .band            (band_reg),
       .target          (channel_reg),
-      .rate_o_step     (rate_o_reg[RW-1:`CPG_RATE_SHIFT]),
+      .rate_o_step     (rate_o[RW-1:`CPG_RATE_SHIFT]),
       .consume         (consume),
       .seg_req_valid   (seg_req_valid),
       .seg_req_ready   (seg_req_ready),
@@ -272,9 +304,6 @@ module cpg_chan_ff #(
   wire act_stall = act_open && !seg_head_ready && !starved_reg;
 
   assign consume = act_load || act_split_end;
-
-  wire [FW-1:0] freq_p_step = {rate_p_reg[RW-3:`CPG_RATE_SHIFT], 10'd0};
-  wire [FW-1:0] freq_o_step = {rate_o_reg[RW-3:`CPG_RATE_SHIFT], 10'd0};
 
   // ---------------------------------------------------------------------
   // Control
@@ -428,36 +457,102 @@ module cpg_chan_ff #(
   // ---------------------------------------------------------------------
   // Recurrence
   // ---------------------------------------------------------------------
+  // An add changes the low half of a word at once and the high half in the
+  // next cycle, with the carry, so every high half stands for the block before
+  // the low half. The jerk, a 32-bit signed step, moves the high half of R_p by
+  // one at most. The high half of a frequency step comes from the high half
+  // of its rate, which is then a cycle old as well. A load writes both halves
+  // at once, which puts the high half a cycle early. No piece and no frequency
+  // step reads a word in the cycle that loads it, so that does no harm.
+  wire [32:0] freq_p_step_low = {1'b0, freq_p_low_reg} + {1'b0, rate_p_low_reg[29:8], 10'd0};
+  wire [32:0] freq_o_step_low = {1'b0, freq_o_low_reg} + {1'b0, rate_o_low_reg[29:8], 10'd0};
+  wire [32:0] freq_o_offset_low = {1'b0, freq_o_low_reg} + {1'b0, bin_offset_reg[31:0]};
+  wire [32:0] rate_p_jerk_low = {1'b0, rate_p_low_reg} + {1'b0, jerk_reg};
+  wire [32:0] rate_o_offset_low = {1'b0, rate_o_low_reg} + {1'b0, rate_offset_reg[31:0]};
+
+  wire [31:0] freq_p_high_step = freq_p_step_reg ? {rate_p_high_reg[29:0], rate_p_top_reg} : 32'd0;
+  wire [31:0] freq_o_high_step = freq_o_step_reg ? {rate_o_high_reg[29:0], rate_o_top_reg} :
+      freq_o_addend_reg;
+
   always @(posedge clk) begin
     if (seed_take) begin
-      freq_o_reg   <= {seed_word(ho_rsp_seed, 8), seed_word(ho_rsp_seed, 7)};
-      rate_o_reg   <= {seed_word(ho_rsp_seed, 10), seed_word(ho_rsp_seed, 9)};
-      freq_p_reg   <= {seed_word(ho_rsp_seed, 12), seed_word(ho_rsp_seed, 11)};
-      rate_p_reg   <= {seed_word(ho_rsp_seed, 14), seed_word(ho_rsp_seed, 13)};
-      jerk_reg     <= seed_word(ho_rsp_seed, 15);
-      code_seg_reg <= seed_word(ho_rsp_seed, 16);
-    end else if (state_reg == ST_SETUP) begin
-      freq_o_reg <= add_split(freq_o_reg, bin_offset_reg, 1'b0);
-      rate_o_reg <= rate_o_reg + rate_offset_reg;
-      blk_reg    <= start_block_reg;
-    end else if (act_split_end) begin
-      blk_reg      <= blk_reg + ONE_BLOCK;
-      freq_p_reg   <= head_freq_end;
-      freq_o_reg   <= add_split(freq_o_reg, freq_o_step, 1'b0);
-      rate_p_reg   <= head_rate_end;
-      jerk_reg     <= head_jerk;
-      code_seg_reg <= head_code;
-    end else if (act_load) begin
-      freq_p_reg   <= head_freq;
-      rate_p_reg   <= head_rate;
-      jerk_reg     <= head_jerk;
-      code_seg_reg <= head_code;
-    end else if (act_block) begin
-      blk_reg    <= blk_reg + ONE_BLOCK;
-      freq_p_reg <= add_split(freq_p_reg, freq_p_step, 1'b0);
-      freq_o_reg <= add_split(freq_o_reg, freq_o_step, 1'b0);
-      rate_p_reg <= rate_p_reg + {{(RW - JW) {jerk_reg[JW-1]}}, jerk_reg};
+      freq_o_low_reg  <= seed_word(ho_rsp_seed, 7);
+      freq_o_high_reg <= seed_word(ho_rsp_seed, 8);
+      rate_o_low_reg  <= seed_word(ho_rsp_seed, 9);
+      rate_o_high_reg <= seed_word(ho_rsp_seed, 10);
+      freq_p_low_reg  <= seed_word(ho_rsp_seed, 11);
+      freq_p_high_reg <= seed_word(ho_rsp_seed, 12);
+      rate_p_low_reg  <= seed_word(ho_rsp_seed, 13);
+      rate_p_high_reg <= seed_word(ho_rsp_seed, 14);
+      jerk_reg        <= seed_word(ho_rsp_seed, 15);
+      code_seg_reg    <= seed_word(ho_rsp_seed, 16);
+    end else begin
+      freq_p_high_reg <= freq_p_high_reg + freq_p_high_step + {31'd0, freq_p_carry_reg};
+      freq_o_high_reg <= freq_o_high_reg + freq_o_high_step + {31'd0, freq_o_carry_reg};
+      if (rate_p_up_reg) rate_p_high_reg <= rate_p_high_reg + 32'd1;
+      else if (rate_p_down_reg) rate_p_high_reg <= rate_p_high_reg - 32'd1;
+      rate_o_high_reg <= rate_o_high_reg + rate_o_addend_reg + {31'd0, rate_o_carry_reg};
+      if (state_reg == ST_SETUP) begin
+        freq_o_low_reg <= freq_o_offset_low[31:0];
+        rate_o_low_reg <= rate_o_offset_low[31:0];
+        blk_reg        <= start_block_reg;
+      end else if (act_split_end) begin
+        blk_reg         <= blk_reg + ONE_BLOCK;
+        freq_p_low_reg  <= head_freq_end[31:0];
+        freq_p_high_reg <= head_freq_end[63:32];
+        freq_o_low_reg  <= freq_o_step_low[31:0];
+        rate_p_low_reg  <= head_rate_end[31:0];
+        rate_p_high_reg <= head_rate_end[63:32];
+        jerk_reg        <= head_jerk;
+        code_seg_reg    <= head_code;
+      end else if (act_load) begin
+        freq_p_low_reg  <= head_freq[31:0];
+        freq_p_high_reg <= head_freq[63:32];
+        rate_p_low_reg  <= head_rate[31:0];
+        rate_p_high_reg <= head_rate[63:32];
+        jerk_reg        <= head_jerk;
+        code_seg_reg    <= head_code;
+      end else if (act_block) begin
+        blk_reg        <= blk_reg + ONE_BLOCK;
+        freq_p_low_reg <= freq_p_step_low[31:0];
+        freq_o_low_reg <= freq_o_step_low[31:0];
+        rate_p_low_reg <= rate_p_jerk_low[31:0];
+      end
     end
+  end
+
+  // Setup comes before the run and the run takes one action per cycle, so
+  // these adds never meet
+  wire setup_add = state_reg == ST_SETUP;
+  wire freq_o_step_add = act_block || act_split_end;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      freq_p_step_reg   <= 1'b0;
+      freq_p_carry_reg  <= 1'b0;
+      freq_o_step_reg   <= 1'b0;
+      freq_o_addend_reg <= 32'd0;
+      freq_o_carry_reg  <= 1'b0;
+      rate_p_up_reg     <= 1'b0;
+      rate_p_down_reg   <= 1'b0;
+      rate_o_addend_reg <= 32'd0;
+      rate_o_carry_reg  <= 1'b0;
+    end else begin
+      freq_p_step_reg <= act_block;
+      freq_p_carry_reg <= act_block && freq_p_step_low[32];
+      freq_o_step_reg <= freq_o_step_add;
+      freq_o_addend_reg <= setup_add ? bin_offset_reg[63:32] : 32'd0;
+      freq_o_carry_reg <= setup_add ? freq_o_offset_low[32] : freq_o_step_add && freq_o_step_low[32];
+      rate_p_up_reg <= act_block && rate_p_jerk_low[32] && !jerk_reg[JW-1];
+      rate_p_down_reg <= act_block && !rate_p_jerk_low[32] && jerk_reg[JW-1];
+      rate_o_addend_reg <= setup_add ? rate_offset_reg[63:32] : 32'd0;
+      rate_o_carry_reg <= setup_add && rate_o_offset_low[32];
+    end
+  end
+
+  always @(posedge clk) begin
+    rate_p_top_reg <= rate_p_low_reg[31:30];
+    rate_o_top_reg <= rate_o_low_reg[31:30];
   end
 
   always @(posedge clk) begin
@@ -498,35 +593,59 @@ module cpg_chan_ff #(
   // Pieces: the delay at S goes first (code only), then every block or
   // part of a block
   // ---------------------------------------------------------------------
+  // The low halves of a piece are taken in its own cycle and the high halves
+  // a cycle later, when they have caught up. At the end of a split block the
+  // piece takes the head segment's values, and its offset frequency is formed
+  // in halves in the same way.
+  wire [32:0] piece_offset_low = {1'b0, freq_o_low_reg} + {1'b0, head_offset_step[31:0]};
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      early_valid_reg <= 1'b0;
       piece_valid_reg <= 1'b0;
     end else begin
-      piece_valid_reg <= state_reg == ST_SETUP || act_block || act_split || act_split_end;
+      early_valid_reg <= state_reg == ST_SETUP || act_block || act_split || act_split_end;
+      piece_valid_reg <= early_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    piece_back_reg <= state_reg == ST_SETUP;
-    if (state_reg == ST_SETUP) begin
-      piece_freq_p_reg   <= freq_p_reg;
-      piece_freq_o_reg   <= freq_o_reg;
-      piece_rate_p_reg   <= rate_p_reg;
-      piece_code_seg_reg <= code_seg_reg;
-      piece_steps_reg    <= delay_steps;
-    end else if (act_split_end) begin
-      piece_freq_p_reg   <= head_freq;
-      piece_freq_o_reg   <= add_split(freq_o_reg, head_offset_step, 1'b0);
-      piece_rate_p_reg   <= head_rate;
-      piece_code_seg_reg <= head_code;
-      piece_steps_reg    <= 13'd1024 - {3'd0, head_offset};
+    early_back_reg      <= state_reg == ST_SETUP;
+    early_head_reg      <= act_split_end;
+    early_head_freq_reg <= head_freq[63:32];
+    early_head_rate_reg <= head_rate[63:32];
+    early_offset_reg    <= head_offset_step[63:32];
+    early_carry_reg     <= piece_offset_low[32];
+    if (act_split_end) begin
+      early_freq_p_low_reg <= head_freq[31:0];
+      early_freq_o_low_reg <= piece_offset_low[31:0];
+      early_rate_p_low_reg <= head_rate[31:0];
+      early_code_seg_reg   <= head_code;
+      early_steps_reg      <= 13'd1024 - {3'd0, head_offset};
     end else begin
-      piece_freq_p_reg   <= freq_p_reg;
-      piece_freq_o_reg   <= freq_o_reg;
-      piece_rate_p_reg   <= rate_p_reg;
-      piece_code_seg_reg <= code_seg_reg;
-      piece_steps_reg    <= act_split ? {3'd0, head_offset} : 13'd1024;
+      early_freq_p_low_reg <= freq_p_low_reg;
+      early_freq_o_low_reg <= freq_o_low_reg;
+      early_rate_p_low_reg <= rate_p_low_reg;
+      early_code_seg_reg   <= code_seg_reg;
+      if (state_reg == ST_SETUP) early_steps_reg <= delay_steps;
+      else early_steps_reg <= act_split ? {3'd0, head_offset} : 13'd1024;
     end
+  end
+
+  wire [31:0] piece_freq_o_high = early_head_reg ?
+      freq_o_high_reg + early_offset_reg + {31'd0, early_carry_reg} : freq_o_high_reg;
+
+  always @(posedge clk) begin
+    piece_back_reg <= early_back_reg;
+    piece_freq_p_reg <= {
+      early_head_reg ? early_head_freq_reg : freq_p_high_reg, early_freq_p_low_reg
+    };
+    piece_freq_o_reg <= {piece_freq_o_high, early_freq_o_low_reg};
+    piece_rate_p_reg <= {
+      early_head_reg ? early_head_rate_reg : rate_p_high_reg, early_rate_p_low_reg
+    };
+    piece_code_seg_reg <= early_code_seg_reg;
+    piece_steps_reg <= early_steps_reg;
   end
 
   // carrier phase advance of each piece, from a state with P = 0
@@ -537,7 +656,7 @@ module cpg_chan_ff #(
     jump_in[`CPG_NCO_FREQ_P] = piece_freq_p_reg;
     jump_in[`CPG_NCO_FREQ_O] = piece_freq_o_reg;
     jump_in[`CPG_NCO_RATE_P] = piece_rate_p_reg;
-    jump_in[`CPG_NCO_RATE_O] = rate_o_reg;
+    jump_in[`CPG_NCO_RATE_O] = rate_o;
   end
 
   wire jump_valid;
@@ -597,6 +716,7 @@ module cpg_chan_ff #(
 
   cpg_chan_ff_acc u_acc (
       .clk        (clk),
+      .rst_n      (rst_n),
       .init       (state_reg == ST_SETUP),
       .init_period(code_period_reg),
       .init_chip  (code_chip_reg),
@@ -624,10 +744,10 @@ module cpg_chan_ff #(
   always @(*) begin
     final_state                       = {`CPG_NCO_STATE_W{1'b0}};
     final_state[`CPG_NCO_PHASE]       = phase;
-    final_state[`CPG_NCO_FREQ_P]      = freq_p_reg;
-    final_state[`CPG_NCO_FREQ_O]      = freq_o_reg;
-    final_state[`CPG_NCO_RATE_P]      = rate_p_reg;
-    final_state[`CPG_NCO_RATE_O]      = rate_o_reg;
+    final_state[`CPG_NCO_FREQ_P]      = {freq_p_high_reg, freq_p_low_reg};
+    final_state[`CPG_NCO_FREQ_O]      = {freq_o_high_reg, freq_o_low_reg};
+    final_state[`CPG_NCO_RATE_P]      = {rate_p_high_reg, rate_p_low_reg};
+    final_state[`CPG_NCO_RATE_O]      = rate_o;
     final_state[`CPG_NCO_JERK]        = jerk_reg;
     final_state[`CPG_NCO_CODE_SEG]    = code_seg_reg;
     final_state[`CPG_NCO_CODE_FRAC]   = frac;

@@ -63,23 +63,23 @@ module cpg_chan_ff_seg (
   reg [`CPG_BLOCK_W-1:0] block_reg;
   reg [9:0] offset_reg;
   reg [10:0] rest_reg;
+  reg [9:0] offset_copy_reg;
+  reg [10:0] rest_copy_reg;
   reg [FW-1:0] freq_reg;
   reg [RW-1:0] rate_reg;
   reg [`CPG_JERK_W-1:0] jerk_reg;
   reg [`CPG_CODE_CORR_W-1:0] code_reg;
 
   // products and sums
-  reg [35:0] freq_low_low_reg;
-  reg [34:0] freq_low_high_reg;
-  reg [34:0] freq_high_low_reg;
-  reg [29:0] freq_high_high_reg;
-  reg [35:0] offset_low_low_reg;
-  reg [34:0] offset_low_high_reg;
-  reg [34:0] offset_high_low_reg;
-  reg [29:0] offset_high_high_reg;
+  reg [2*FW-1:0] freq_rows_reg;
+  reg [2*FW-1:0] offset_rows_reg;
   reg [FW-1:0] freq_end_reg;
   reg [RW-1:0] rate_end_reg;
   reg [FW-1:0] offset_step_reg;
+  reg rate_end_carry_reg;
+  reg freq_end_carry_reg;
+  reg offset_step_carry_reg;
+  reg finish_reg;
 
   // switch sample in tracking samples; bits above the block number drop out
   wire [63:0] seg_start = seg_rsp_data[`CPG_SEG_START];
@@ -115,11 +115,13 @@ module cpg_chan_ff_seg (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= ST_IDLE;
-      pause_reg <= 4'd0;
+      state_reg  <= ST_IDLE;
+      pause_reg  <= 4'd0;
+      finish_reg <= 1'b0;
     end else begin
-      state_reg <= state_next;
-      pause_reg <= (state_reg == ST_PAUSE) ? pause_reg + 4'd1 : 4'd0;
+      state_reg  <= state_next;
+      pause_reg  <= (state_reg == ST_PAUSE) ? pause_reg + 4'd1 : 4'd0;
+      finish_reg <= state_reg == ST_SUM;
     end
   end
 
@@ -136,56 +138,75 @@ module cpg_chan_ff_seg (
     end
   end
 
-  // n2 = 1024 - n1 samples run on the new segment, n1 on the old offset rate
-  wire [10:0] rest = rest_reg;
-  wire signed [55:0] rate_step = rate_reg[RW-1:`CPG_RATE_SHIFT];
-  wire signed [55:0] offset_rate = rate_o_step;
-  wire signed [6:0] rest_low = {1'b0, rest[5:0]};
-  wire signed [5:0] rest_high = {1'b0, rest[10:6]};
-  wire signed [6:0] before_low = {1'b0, offset_reg[5:0]};
-  wire signed [5:0] before_high = {2'b0, offset_reg[9:6]};
-
-  // Each product is taken in two parts, split at bit 28 of the rate, so that no
-  // product needs a carry across its full width. The sum state joins them.
-  wire signed [28:0] rate_part_low = {1'b0, rate_step[27:0]};
-  wire signed [27:0] rate_part_high = rate_step[55:28];
-  wire signed [28:0] offset_part_low = {1'b0, offset_rate[27:0]};
-  wire signed [27:0] offset_part_high = offset_rate[55:28];
-
+  // The upper slices of each product take copies of the sample counts. They
+  // load in every cycle of ST_WAIT, not only with the response, so synthesis
+  // keeps them apart from the counts and each drives half the load.
   always @(posedge clk) begin
-    if (state_reg == ST_PRODUCT) begin
-      freq_low_low_reg     <= rate_part_low * rest_low;
-      freq_low_high_reg    <= rate_part_high * rest_low;
-      freq_high_low_reg    <= rate_part_low * rest_high;
-      freq_high_high_reg   <= rate_part_high * rest_high;
-      offset_low_low_reg   <= offset_part_low * before_low;
-      offset_low_high_reg  <= offset_part_high * before_low;
-      offset_high_low_reg  <= offset_part_low * before_high;
-      offset_high_high_reg <= offset_part_high * before_high;
-      rate_end_reg         <= rate_reg + {{(RW - `CPG_JERK_W) {jerk_reg[`CPG_JERK_W-1]}}, jerk_reg};
+    if (state_reg == ST_WAIT) begin
+      offset_copy_reg <= switch_sample[9:0];
+      rest_copy_reg   <= 11'd1024 - {1'b0, switch_sample[9:0]};
     end
   end
 
-  // The parts are reduced to two words by carry-save steps before the add
-  wire [FW-1:0] end_0 = freq_reg;
-  wire [FW-1:0] end_1 = {{(FW - 36) {freq_low_low_reg[35]}}, freq_low_low_reg};
-  wire [FW-1:0] end_2 = {{(FW - 63) {freq_low_high_reg[34]}}, freq_low_high_reg, 28'd0};
-  wire [FW-1:0] end_3 = {{(FW - 41) {freq_high_low_reg[34]}}, freq_high_low_reg, 6'd0};
-  wire [FW-1:0] end_4 = {freq_high_high_reg, 34'd0};
-  wire [ 127:0] end_a = save_carry(end_1, end_2, end_3);
-  wire [ 127:0] end_b = save_carry(end_a[63:0], end_a[127:64], end_4);
-  wire [ 127:0] end_c = save_carry(end_b[63:0], end_b[127:64], end_0);
-  wire [FW-1:0] step_1 = {{(FW - 36) {offset_low_low_reg[35]}}, offset_low_low_reg};
-  wire [FW-1:0] step_2 = {{(FW - 63) {offset_low_high_reg[34]}}, offset_low_high_reg, 28'd0};
-  wire [FW-1:0] step_3 = {{(FW - 41) {offset_high_low_reg[34]}}, offset_high_low_reg, 6'd0};
-  wire [FW-1:0] step_4 = {offset_high_high_reg, 34'd0};
-  wire [ 127:0] step_a = save_carry(step_1, step_2, step_3);
-  wire [ 127:0] step_b = save_carry(step_a[63:0], step_a[127:64], step_4);
+  // n2 = 1024 - n1 samples run on the new segment, n1 on the old offset rate.
+  // Each product is formed from the 16-bit slices of the rate step, and the
+  // slices of one product are laid side by side in two rows that do not
+  // overlap.
+  function automatic [2*FW-1:0] step_rows;
+    input [55:0] step;
+    input [10:0] n;
+    input [10:0] n_copy;
+    reg [26:0] slice0;
+    reg [26:0] slice1;
+    reg [26:0] slice2;
+    reg signed [15:0] slice3;
+    begin
+      slice0    = step[15:0] * n;
+      slice1    = step[31:16] * n;
+      slice2    = step[47:32] * n_copy;
+      slice3    = $signed(step[55:48]) * $signed({1'b0, n_copy});
+      step_rows = {slice3, 5'd0, slice1, 16'd0, 5'd0, slice2, 5'd0, slice0};
+    end
+  endfunction
+
+  // The sums take two cycles each, a low word and then a high word with its
+  // carry. Their operands hold still from ST_PRODUCT until the next lookup,
+  // so the high words of the end values are added in the first cycle of
+  // ST_READY. They are read only at the end of a split block, which comes a
+  // cycle after the split and so never in that first cycle.
+  wire [32:0] rate_end_low = {1'b0, rate_reg[31:0]} + {1'b0, jerk_reg};
+  wire [31:0] rate_end_high = rate_reg[63:32] + {32{jerk_reg[`CPG_JERK_W-1]}} +
+      {31'd0, rate_end_carry_reg};
+
+  always @(posedge clk) begin
+    if (state_reg == ST_PRODUCT) begin
+      freq_rows_reg      <= step_rows(rate_reg[RW-1:`CPG_RATE_SHIFT], rest_reg, rest_copy_reg);
+      offset_rows_reg    <= step_rows(rate_o_step, {1'b0, offset_reg}, {1'b0, offset_copy_reg});
+      rate_end_reg[31:0] <= rate_end_low[31:0];
+      rate_end_carry_reg <= rate_end_low[32];
+    end
+    if (state_reg == ST_SUM) begin
+      rate_end_reg[63:32] <= rate_end_high;
+    end
+  end
+
+  wire [127:0] end_sum = save_carry(freq_reg, freq_rows_reg[FW-1:0], freq_rows_reg[2*FW-1:FW]);
+  wire [32:0] freq_end_low = {1'b0, end_sum[31:0]} + {1'b0, end_sum[95:64]};
+  wire [31:0] freq_end_high = end_sum[63:32] + end_sum[127:96] + {31'd0, freq_end_carry_reg};
+  wire [32:0] offset_step_low = {1'b0, offset_rows_reg[31:0]} + {1'b0, offset_rows_reg[95:64]};
+  wire [31:0] offset_step_high = offset_rows_reg[63:32] + offset_rows_reg[127:96] +
+      {31'd0, offset_step_carry_reg};
 
   always @(posedge clk) begin
     if (state_reg == ST_SUM) begin
-      freq_end_reg    <= add_split(end_c[63:0], end_c[127:64], 1'b0);
-      offset_step_reg <= add_split(step_b[63:0], step_b[127:64], 1'b0);
+      freq_end_reg[31:0]    <= freq_end_low[31:0];
+      freq_end_carry_reg    <= freq_end_low[32];
+      offset_step_reg[31:0] <= offset_step_low[31:0];
+      offset_step_carry_reg <= offset_step_low[32];
+    end
+    if (finish_reg) begin
+      freq_end_reg[63:32]    <= freq_end_high;
+      offset_step_reg[63:32] <= offset_step_high;
     end
   end
 
