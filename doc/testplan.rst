@@ -307,6 +307,20 @@ switch, a code epoch and a measurement epoch on one sample, a correction
 applied at block ``k + 2``, a stale correction from an earlier run and an
 invalid block. The model's README describes them and their files.
 
+Handover engine and NCO jump
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The handover tests write each case with the engine's reference model
+(``dv/unit/handover/handover_case.py``) and check the armed state bit for bit,
+the segments popped and left, at most four cycles per block, and that
+``ff_done_valid`` rises 16 cycles after the engine reaches block ``A``. The
+jump tests (``gen_jump``, ``gen_jump_verilator``) compare random jumps with
+per-sample steps and check that every result comes 6 cycles after its jump.
+Several multiplier operands are kept in two or more registers to spread their
+load, and the bound checkers assert that each copy holds the operand's value
+whenever its products are formed and that the phase and code sums have settled
+when the engine answers.
+
 Front-end statistics
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -366,6 +366,18 @@ module tb_handover #(
 
   reg [31:0] accept_block;
 
+  // cycles from the engine reaching its last block to the answer
+  localparam ANSWER_CYCLES = 16;
+  reg [31:0] last_block;
+  integer block_cycle;
+  integer answer_cycles;
+
+  always @(posedge clk) begin
+    last_block <= dut.blk_reg;
+    if (dut.blk_reg != last_block) block_cycle <= cycles;
+    if (ff_done_valid) answer_cycles <= cycles - block_cycle;
+  end
+
   task automatic request(input [`CPG_CH_W-1:0] channel, input [15:0] result);
     @(negedge clk);
     done_seen = 1'b0;
@@ -433,6 +445,8 @@ module tb_handover #(
       check(switch_sample(last_popped) < 64'd1024 * done_block, "popped a segment of block A or later");
     if (queue.size() != 0)
       check(switch_sample(queue[0]) >= 64'd1024 * done_block, "left a segment before block A");
+    check(answer_cycles == ANSWER_CYCLES,
+          $sformatf("answer %0d cycles after the last block, not %0d", answer_cycles, ANSWER_CYCLES));
     blocks = done_block - start_block;
     $display("handover of %0d blocks in %0d cycles, %0.3f cycles per block, %0d segments popped",
              blocks, done_cycles, (1.0 * done_cycles) / blocks, popped);
