@@ -86,7 +86,7 @@ First review
      - minor
      - Segments reach the engine through a FIFO filled by burst fetches, and
        lateness is judged against the engine's own block.
-     - ``handover_4s_l1`` (80,008 L1 blocks with 1-ms segments in 117,306
+     - ``handover_4s_l1`` (80,008 L1 blocks with 1-ms segments in 117,308
        cycles, 1.47 cycles per block, state bit for bit with the model).
 
 Second review

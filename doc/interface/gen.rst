@@ -323,9 +323,11 @@ Closed-form NCO jump
 --------------------
 
 ``cpg_gen_nco_jump`` advances a full NCO state over ``n`` samples in one step.
-It takes one jump per cycle and gives the result 5 cycles later, and the result
+It takes one jump per cycle and gives the result 6 cycles later, and the result
 equals ``n`` per-sample steps of the NCO rules (step 5 of Order of events at one
-sample) bit for bit.
+sample) bit for bit. The low words of ``F_p + F_o`` and of the two rate steps
+are added before the first register, so ``in_state`` should come straight from
+the user's registers.
 
 .. list-table::
    :header-rows: 1
@@ -353,7 +355,7 @@ sample) bit for bit.
      - carried along for the user
    * - ``out_valid``, ``out_tag``
      - 1, ``TAG_W``
-     - the jump entered 5 cycles before
+     - the jump entered 6 cycles before
    * - ``out_state``
      - 590
      - state at ``m + n``

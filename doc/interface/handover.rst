@@ -179,14 +179,14 @@ The carrier recurrence steps one block per cycle, and a block with a switch
 takes two. Every applied segment costs a lookup of about 5 to 12 cycles before
 the next block, depending on the lookup port's load. The code rate, the phase
 advance and the code advance of each piece follow the recurrence in a pipeline,
-and the answer comes 14 cycles after the last block. The seed lookup adds about
-15 cycles at the start.
+and ``ff_done_valid`` rises 16 cycles after the engine reaches block ``A``. The
+seed lookup adds about 15 cycles at the start.
 
-In the unit test, a peak found 4 s earlier (80,008 L1 blocks, with 1-ms
-segments) was handed over in 117,306 cycles, 1.47 cycles per block or 0.33 ms
-at 360 MHz. cpg_pred's fetch rate then sets the pace, because the engine
-consumes a 1-ms segment about every 30 cycles and cpg_pred holds four per
-channel.
+In the unit test ``handover_4s_l1`` (``make test TESTS_ONLY=handover_4s_l1``),
+a peak found 4 s earlier (80,008 L1 blocks, with 1-ms segments) was handed over
+in 117,308 cycles, 1.47 cycles per block or 0.33 ms at 360 MHz. cpg_pred's fetch
+rate then sets the pace, because the engine consumes a 1-ms segment about every
+30 cycles and cpg_pred holds four per channel.
 
 The engine takes a new request when it is idle. ``ff_req_ready`` stays low from
 the acceptance until the cycle after the answer, and also while lookups of an
