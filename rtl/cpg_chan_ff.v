@@ -614,8 +614,8 @@ module cpg_chan_ff #(
     early_head_reg      <= act_split_end;
     early_head_freq_reg <= head_freq[63:32];
     early_head_rate_reg <= head_rate[63:32];
-    early_offset_reg    <= head_offset_step[63:32];
-    early_carry_reg     <= piece_offset_low[32];
+    early_offset_reg    <= act_split_end ? head_offset_step[63:32] : 32'd0;
+    early_carry_reg     <= act_split_end && piece_offset_low[32];
     if (act_split_end) begin
       early_freq_p_low_reg <= head_freq[31:0];
       early_freq_o_low_reg <= piece_offset_low[31:0];
@@ -632,8 +632,7 @@ module cpg_chan_ff #(
     end
   end
 
-  wire [31:0] piece_freq_o_high = early_head_reg ?
-      freq_o_high_reg + early_offset_reg + {31'd0, early_carry_reg} : freq_o_high_reg;
+  wire [31:0] piece_freq_o_high = freq_o_high_reg + early_offset_reg + {31'd0, early_carry_reg};
 
   always @(posedge clk) begin
     piece_back_reg <= early_back_reg;
