@@ -40,6 +40,7 @@ def main(argv=None):
                        help="epochs that may have no record")
     check.add_argument("--first-count", type=int, default=0, help="ignore records before this count")
     check.add_argument("--first-epoch", type=int, default=0, help="first epoch reported after the enable")
+    check.add_argument("--loop-log", help="loop registers the testbench read after the run")
 
     search = commands.add_parser("search", help="write a top-level search on slot 0 and its scripts")
     search.add_argument("--case", choices=("l1", "l5"), required=True)
@@ -96,7 +97,8 @@ def main(argv=None):
         from .topcase import check_records
         return check_records(arguments.dir, arguments.block, arguments.records, arguments.last_count,
                              arguments.bias_limit, [tuple(pair) for pair in arguments.lost],
-                             arguments.allow_missing, arguments.first_count, arguments.first_epoch)
+                             arguments.allow_missing, arguments.first_count, arguments.first_epoch,
+                             arguments.loop_log)
     if arguments.command == "search":
         from .topacq import write_search
         return write_search(arguments.case, arguments.build, arguments.out, arguments.handover)

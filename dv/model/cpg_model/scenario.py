@@ -10,6 +10,11 @@ from .signal import (NOISE_SIGMA, Satellite, aiding_ratio, amplitude, nominal_co
                      truth_state)
 
 CHUNK = 1 << 20
+DATA_BITS = 4096
+
+
+def bit_periods(band):
+    return 20 if band == BAND_L1 else 10
 
 
 @dataclass
@@ -30,6 +35,9 @@ class SatelliteSpec:
     cn0: float = 40.0
     data: bool = True
     code_seed: int = 0
+    # assistance from ring 64 + channel, symbol q carrying data bit q + assist_shift
+    assist: bool = False
+    assist_shift: int = 0
 
     def satellite(self):
         rng = np.random.default_rng(self.code_seed)
@@ -38,8 +46,8 @@ class SatelliteSpec:
         else:
             code = codes.random_code(self.code_length, rng)
         secondary = codes.random_code(self.secondary_length, rng) if self.secondary_length else None
-        data = codes.random_code(4096, rng) if self.data else None
-        periods_per_bit = 20 if self.band == BAND_L1 else 10
+        data = codes.random_code(DATA_BITS, rng) if self.data else None
+        periods_per_bit = bit_periods(self.band)
         return Satellite(band=self.band, code=code, origin=0, code_phase=self.code_phase,
                          carrier_phase=self.carrier_phase, doppler=self.doppler, rate=self.rate,
                          jerk=self.jerk, secondary=secondary, boc=self.boc, data=data,
@@ -65,6 +73,13 @@ class ScenarioSpec:
     code_offset: float = 0.0
     # epochs left out of the code bias, None for the first 20 of a run over 40
     settle_epochs: int = None
+    # integration length in code periods, and loop registers changed from reset
+    int_len: int = 1
+    loop_globals: dict = field(default_factory=dict)
+    # segments at absolute receiver counts: [count, frequency error in Hz]
+    segment_counts: list = field(default_factory=list)
+    # checks of the corner a scenario is built for (see topcorner)
+    corner: dict = field(default_factory=dict)
 
     @property
     def l5(self):
@@ -206,22 +221,39 @@ class Scenario:
         return by_block
 
     def segments(self, index, start_block):
-        """Prediction segments of a signal: (blocks after the START, offset in the
-        block, frequency error in Hz), each taken from the truth at its switch."""
+        """Prediction segments of a signal, each taken from the truth at its switch.
+
+        The scenario gives them as (blocks after the START, offset in the block,
+        frequency error in Hz), or as (receiver count, frequency error in Hz).
+        """
         from .nco import Segment
 
         target = self.target(index)
         satellite = self.satellites[index]
         scale = 2 if satellite.band == BAND_L1 else 1
         rate = 20.46e6 if satellite.band == BAND_L1 else 40.92e6
+        switches = [(BLOCK * (start_block + blocks) + offset, error_hz)
+                    for blocks, offset, error_hz in self.spec.segments]
+        switches += [(count // scale, error_hz) for count, error_hz in self.spec.segment_counts]
         result = []
-        for blocks, offset, error_hz in self.spec.segments:
-            sample = BLOCK * (start_block + blocks) + offset
+        for sample, error_hz in sorted(switches):
             state = truth_state(satellite, sample, target.k_aid, target.g_nom)
             error = int(round(error_hz / rate * 2 ** 64))
             result.append(Segment(start=scale * sample, freq=state.freq_p + error, rate=state.rate_p,
                                   jerk=state.jerk, code=state.code_seg))
         return result
+
+    def assist_symbols(self, index, count):
+        """The first count symbols of a signal's assistance stream, 1 for a sign of -1."""
+        item = self.spec.satellites[index]
+        data = self.satellites[index].data
+        return [int(data[(symbol + item.assist_shift) % len(data)]) for symbol in range(count)]
+
+    def assist_words(self, index, words):
+        """Assistance ring entries: 128 symbols a word, symbol i of a word in bit i."""
+        symbols = self.assist_symbols(index, 128 * words)
+        return [sum(bit << number for number, bit in enumerate(symbols[128 * word:128 * word + 128]))
+                for word in range(words)]
 
     def truth_code(self, index, count):
         """Truth code phase in chips at a receiver count, as period count and chips."""

@@ -3,11 +3,13 @@ import os
 
 import numpy as np
 
-from .loop import LoopChannel, LoopChannelConfig, LoopGlobals, coefficients
+from .loop import LoopChannel, LoopChannelConfig, coefficients
 from .nco import BAND_L1, BAND_L5, BLOCK
 from .records import Entry, Expected, compare, read_records
-from .scenario import SatelliteSpec, Scenario, ScenarioSpec
+from .scenario import SatelliteSpec, Scenario, ScenarioSpec, bit_periods
 from .signal import TRACK_RATE
+from .topcorner import (assist_symbols, assistance_ring, check_corner, check_loop_registers, corner_spec,
+                        globals_script, loop_globals)
 from .tracker import TrackedChannel
 
 CHANNELS = {"l1": 24, "l1l5": 36}
@@ -53,6 +55,9 @@ def zero_doppler_satellite(rng, channel, offset, cn0=40.0):
 
 def named_spec(name, build, seed=None, length_ms=None):
     """The scenarios the top-level tests use."""
+    spec = corner_spec(name, build, seed, length_ms)
+    if spec is not None:
+        return spec
     channels = CHANNELS[build]
     rng = np.random.default_rng(seed if seed is not None else 7)
     segments = []
@@ -148,6 +153,7 @@ def setup_script(spec):
     script.write(0x010C, spec.epoch_start >> 32)
     script.write(0x0110, spec.epoch_period)
     script.write(0x0100, 1)
+    globals_script(script, spec)
     return script
 
 
@@ -192,11 +198,15 @@ class Script:
             handle.write("\n".join(self.lines) + "\n")
 
 
-def loop_config(band, spec, milliseconds=1):
-    """PLL and DLL with 1-ms integrations, no FLL."""
+def loop_config(band, spec, item=None):
+    """PLL and DLL with the scenario's integration length, no FLL, and the
+    signal's data symbols as its assistance stream if it has one."""
     rate = TRACK_RATE[band]
-    fields = coefficients(spec.pll_bw, 0.0, spec.dll_bw, milliseconds * 1e-3, rate, 0.4)
-    return LoopChannelConfig(int_len=milliseconds, cn0_offset=7680, **fields)
+    length = getattr(spec, "int_len", 1)
+    fields = coefficients(spec.pll_bw, 0.0, spec.dll_bw, length * 1e-3, rate, 0.4)
+    assist = item is not None and item.assist
+    return LoopChannelConfig(int_len=length, sym_len=bit_periods(band) if assist else 20, assist_en=assist,
+                             cn0_offset=7680, **fields)
 
 
 def pn_seed(channel):
@@ -247,10 +257,12 @@ def start_script(folder, start_block):
         if segments:
             prediction_ring(script, channel, segments)
         loop_base = 0x6000 + 64 * channel
-        config = loop_config(band, spec)
+        config = loop_config(band, spec, item)
+        if config.assist_en:
+            assistance_ring(script, scenario, index)
         script.comment(f"channel {channel}")
-        script.write(loop_base + 0x00, config.int_len | (config.sym_len << 8))
-        script.write(loop_base + 0x04, 0)
+        script.write(loop_base + 0x00, config.int_len | (config.sym_len << 8) | (int(config.assist_en) << 16))
+        script.write(loop_base + 0x04, config.assist_start)
         script.write(loop_base + 0x08, config.cn0_offset)
         for offset, name in zip(range(0x10, 0x2C, 4), ("pp", "pi", "pr", "ff", "fr", "dp", "di")):
             script.write(loop_base + offset, getattr(config, "k_" + name))
@@ -282,8 +294,8 @@ def expected_records(folder, start_block, last_count, invalid_counts=()):
         block = start_block if band == BAND_L1 else 2 * start_block
         target, schedule = scenario.start_schedule(index, block, 1, pn_seed(item.channel))
         schedule.segments = scenario.segments(index, block)
-        config = loop_config(band, spec)
-        loop = LoopChannel(item.channel, config, LoopGlobals(), MODE_PLL, 1)
+        config = loop_config(band, spec, item)
+        loop = LoopChannel(item.channel, config, loop_globals(spec), MODE_PLL, 1, assist_symbols(scenario, index))
         tracked.append(TrackedChannel(item.channel, target, schedule, SPACING[band], loop))
 
     expected = {}
@@ -387,12 +399,13 @@ def header_check(start_block, first_epoch):
 
 
 def check_records(folder, start_block, records_path, last_count, bias_limit=None, invalid_counts=(),
-                  allow_missing=None, first_count=0, first_epoch=0):
+                  allow_missing=None, first_count=0, first_epoch=0, loop_log=None):
     """Compare the saved records with the model.
 
     invalid_counts are count ranges where samples may have been lost, so their
     blocks are invalid. Epochs in allow_missing (first, last) may have no
-    record, and records before first_count are not checked.
+    record, and records before first_count are not checked. loop_log holds
+    the loop registers the testbench read after the run.
     """
     spec, scenario, tracked, expected = expected_records(folder, start_block, last_count, invalid_counts)
     channels = CHANNELS[spec.build]
@@ -421,6 +434,9 @@ def check_records(folder, start_block, records_path, last_count, bias_limit=None
               f"over {samples} epochs")
         if bias_limit is not None and abs(bias) >= bias_limit:
             cases.append((-1, f"channel {channel} code bias", f"under {bias_limit} chip", f"{bias:+.5f}"))
+    cases += check_corner(spec, scenario, tracked, records)
+    if loop_log:
+        cases += check_loop_registers(loop_log, spec, tracked, channels)
     report = os.path.join(folder, "check.txt")
     with open(report, "w") as handle:
         handle.write(f"{len(records)} records, {len(wanted)} epochs with channels expected\n")
