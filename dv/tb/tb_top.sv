@@ -1110,6 +1110,7 @@ module tb_top;
   `include "tb_top_bias_tests.svh"
   `include "tb_top_time_tests.svh"
   `include "tb_top_reset_tests.svh"
+  `include "tb_top_assist_tests.svh"
 
   // ---------------------------------------------------------------------
   // Dispatch
@@ -1128,7 +1129,9 @@ module tb_top;
       "resets": test_resets();
       // One call per task. Verilator copies a task's body into every call, and
       // five calls of test_track made its largest C++ file 2.6 times larger.
-      "track_one", "track_all", "segment", "bias", "bias_zero": test_track(test_name);
+      "track_one", "track_all", "segment", "bias", "bias_zero", "seg_code_meas", "track_short":
+        test_track(test_name);
+      "wipe", "mismatch": test_assist(test_name);
       "search_l1", "search_l5": test_search(test_name.substr(7, 8));
       "bias_pull": test_bias_pull();
       "handover": test_handover();

@@ -141,6 +141,62 @@ top_reset_read_l1l5_TOP := tb_top
 top_reset_read_l1l5_ARGS := +test=segment +reset_sync_edges=2 +reset_read +end_count=270000 +max_cycles=7000000
 top_reset_read_l1l5_SEED := 38
 
+# Assisted tracking and the corner cases of the requirements at the top level
+
+TESTS += top_wipe_l1
+top_wipe_l1_FILES := dv/tb/files_l1.f
+top_wipe_l1_TOP := tb_top
+top_wipe_l1_ARGS := +test=wipe +reset_sync_edges=2 +end_count=3330000 +max_cycles=31000000
+top_wipe_l1_SEED := 91
+top_wipe_l1_TIMEOUT := 1500
+
+TESTS += top_wipe_l1l5
+top_wipe_l1l5_FILES := dv/tb/files_l1l5.f
+top_wipe_l1l5_TOP := tb_top
+top_wipe_l1l5_ARGS := +test=wipe +reset_sync_edges=2 +end_count=3330000 +max_cycles=31000000
+top_wipe_l1l5_SEED := 92
+top_wipe_l1l5_TIMEOUT := 1500
+
+TESTS += top_mismatch_l1
+top_mismatch_l1_FILES := dv/tb/files_l1.f
+top_mismatch_l1_TOP := tb_top
+top_mismatch_l1_ARGS := +test=mismatch +reset_sync_edges=2 +end_count=2510000 +max_cycles=24000000
+top_mismatch_l1_SEED := 93
+top_mismatch_l1_TIMEOUT := 1200
+
+TESTS += top_mismatch_l1l5
+top_mismatch_l1l5_FILES := dv/tb/files_l1l5.f
+top_mismatch_l1l5_TOP := tb_top
+top_mismatch_l1l5_ARGS := +test=mismatch +reset_sync_edges=2 +end_count=2510000 +max_cycles=24000000
+top_mismatch_l1l5_SEED := 94
+top_mismatch_l1l5_TIMEOUT := 1200
+
+TESTS += top_seg_code_meas_l1
+top_seg_code_meas_l1_FILES := dv/tb/files_l1.f
+top_seg_code_meas_l1_TOP := tb_top
+top_seg_code_meas_l1_ARGS := +test=seg_code_meas +reset_sync_edges=2 +end_count=170000 +max_cycles=4000000
+top_seg_code_meas_l1_SEED := 95
+
+TESTS += top_seg_code_meas_l1l5
+top_seg_code_meas_l1l5_FILES := dv/tb/files_l1l5.f
+top_seg_code_meas_l1l5_TOP := tb_top
+top_seg_code_meas_l1l5_ARGS := +test=seg_code_meas +reset_sync_edges=2 +end_count=170000 +max_cycles=4000000
+top_seg_code_meas_l1l5_SEED := 96
+
+# The shortest run from a band port to a record, which make netlist-test also
+# runs on the netlists
+TESTS += top_track_short_l1
+top_track_short_l1_FILES := dv/tb/files_l1.f
+top_track_short_l1_TOP := tb_top
+top_track_short_l1_ARGS := +test=track_short +reset_sync_edges=2 +end_count=68000 +max_cycles=1000000
+top_track_short_l1_SEED := 97
+
+TESTS += top_track_short_l1l5
+top_track_short_l1l5_FILES := dv/tb/files_l1l5.f
+top_track_short_l1l5_TOP := tb_top
+top_track_short_l1l5_ARGS := +test=track_short +reset_sync_edges=2 +end_count=68000 +max_cycles=1000000
+top_track_short_l1l5_SEED := 98
+
 # Acquisition and handover
 
 TESTS += top_search_l1
