@@ -8,8 +8,18 @@ NETLIST_CELL_DIR     = $(SYN_PLATFORM)/verilog/stdcell
 NETLIST_CELL_MODELS  = $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v) $(NETLIST_CELL_DIR)/empty.v
 NETLIST_TOPS        ?= cpg_top_l1 cpg_top_l1l5
 
-# Plusargs of each testbench
-NETLIST_TOP_ARGS     = +test=smoke +reset_sync_edges=2
+# Tests of tb_top on each netlist, with their plusargs and, per build, the
+# seed of the RTL test of the same name. track_short runs about 620,000 core
+# cycles from a band port to one measurement record.
+NETLIST_TOP_TESTS   ?= smoke track_short
+NETLIST_ARGS_smoke        = +test=smoke +reset_sync_edges=2
+NETLIST_ARGS_track_short  = +test=track_short +reset_sync_edges=2 +end_count=68000 +max_cycles=1000000
+NETLIST_SEED_smoke_cpg_top_l1         = 1
+NETLIST_SEED_smoke_cpg_top_l1l5       = 2
+NETLIST_SEED_track_short_cpg_top_l1   = 97
+NETLIST_SEED_track_short_cpg_top_l1l5 = 98
+
+# Plusargs of the reset check
 NETLIST_RESET_X_ARGS =
 
 # File list of one build: $(call netlist_files,top,testbench list,out)
@@ -38,12 +48,12 @@ netlist_row = printf '%s\t%s\t%s\t%s\t%s\t%s\n' $(1) $(2) $(3) "$(4) +macro_mode
 
 .PHONY: netlist-test netlist-reset-x
 
-# Top-level smoke test on each netlist
+# Top-level tests on each netlist
 netlist-test:
-	@mkdir -p $(NETLIST_OUT); : > $(NETLIST_OUT)/top.tsv; seed=1; \
+	@mkdir -p $(NETLIST_OUT); : > $(NETLIST_OUT)/top.tsv; \
 	$(foreach t,$(NETLIST_TOPS),$(call netlist_files,$(t),files_netlist.f,$(NETLIST_OUT)/$(t)/files_top.f); \
-	  $(call netlist_row,netlist_smoke_$(t),$(NETLIST_OUT)/$(t)/files_top.f,tb_top,\
-	    $(NETLIST_TOP_ARGS),$(t),$$seed) >> $(NETLIST_OUT)/top.tsv; seed=$$((seed + 1));) \
+	  $(foreach n,$(NETLIST_TOP_TESTS),$(call netlist_row,netlist_$(n)_$(t),$(NETLIST_OUT)/$(t)/files_top.f,\
+	    tb_top,$(NETLIST_ARGS_$(n)),$(t),$(NETLIST_SEED_$(n)_$(t))) >> $(NETLIST_OUT)/top.tsv;)) \
 	$(PYTHON) scripts/run_tests.py --manifest $(NETLIST_OUT)/top.tsv --out $(NETLIST_OUT) \
 	  --jobs $(NETLIST_JOBS) --xfail ""
 
