@@ -247,6 +247,44 @@ Every test runs in both builds on a fixed seed. The names below are the
        ``FE_DROPPED`` move together, and the records still match the model.
        A window that spans a cascaded overflow is compared word for word, the
        model placing the filled counts in one or two runs.
+   * - ``top_wipe``
+     - Channel 0 (and L5 channel 24) at 30 dB-Hz with its data bits in its
+       assistance ring, 20-ms integrations and a 3 Hz PLL, for four
+       integrations (about 80 ms). ``LOCK_IN`` is 3, so phase lock comes in
+       the third integration and the fourth uses the linear phase error.
+     - Every dump wiped by its symbol, both signs among them, the integrations
+       aligned to the symbols and the records bit for bit with the model; no
+       underrun, fetch error or fallback (loop ``STATUS``, counters and
+       ``IRQ_STATUS`` compared by the model).
+   * - ``top_mismatch``
+     - As ``top_wipe``, with the stream of channel 0 one symbol ahead of its
+       data, ``MM_WINDOW`` 8 and ``MM_THRESH`` 0. Channel 24 keeps a right
+       stream. The first integration is wiped right and the second wrong.
+     - An assistance stream off by one bit (a corner case of the
+       requirements): the detector's first check finds the half-cycle jump,
+       channel 0 enters wipe fallback with ``MISMATCH`` set, ``MISMATCHES``
+       at 1 and WIPE_MISMATCH on ``irq`` within three blocks of the
+       integration's last dump; its next integration runs as Costas, and the
+       lock byte of every record (mismatch and Costas bits) matches the
+       model. Channel 24 stays wiped.
+   * - ``top_seg_code_meas``
+     - Channel 0 (and channel 24) at 40 dB-Hz, with the code phase chosen so
+       that a code epoch falls on the tracking sample of measurement epoch 2
+       (count 122,760) and a prediction segment with a 4 Hz frequency error
+       switching on the same sample.
+     - A segment switch, a code epoch and a measurement epoch on one sample
+       (a corner case of the requirements), after the first correction has
+       moved the offset part. The L1 code fraction is below ``G/4``, so the
+       snapshot borrows from the chip index. The dump closes before the
+       switch, the snapshot reports the new segment, and every record matches
+       the model.
+   * - ``top_track_short``
+     - Channel 0 at 40 dB-Hz with its first code epoch soon after the START
+       and the only measurement epoch at count 61,380, so that one full dump
+       and its correction come before it. About 620,000 core cycles.
+     - One record from a band port through a tracking channel and its loop,
+       bit for bit with the model. ``make netlist-test`` runs it on the
+       netlists.
 
 The search and handover tests run in one build each, because their cost is in
 the search itself. The model command ``search`` writes the scenario, the
@@ -614,12 +652,24 @@ The 200-ms code-bias run takes about eight minutes per build and runs through
 the model's own runs, so the top-level tests of both builds take about five
 minutes of wall time on 8 cores next to the unit tests.
 
+The assisted tests are longer, because a 20-ms loop needs about 60 to 80 ms
+of signal for a few integrations. ``make test TESTS_ONLY="top_wipe_*
+top_mismatch_*" JOBS=2`` took 388 s (``top_wipe_l1``), 494 s
+(``top_wipe_l1l5``), 387 s (``top_mismatch_l1``) and 704 s
+(``top_mismatch_l1l5``) on the shared 8-core machine at a load average of
+about 20, so they were given time-outs of 1,500 s and 1,200 s. At the rates
+of the table above they would take about three minutes each.
+
 Netlist checks
 --------------
 
-Outside CI, ``make netlist-test`` runs the ``smoke`` test on the netlist of
-each build from ``make synth``, and ``make netlist-reset-x`` runs the reset
-check of ``top_reset_x`` on the same netlists. They use the platform's cell
+Outside CI, ``make netlist-test`` runs the ``smoke`` and ``track_short``
+tests on the netlist of each build from ``make synth``, with the seeds of
+their RTL runs, and ``make netlist-reset-x`` runs the reset check of
+``top_reset_x`` on the same netlists. ``track_short`` is the shortest run
+along the main path, from the band port through one tracking channel and its
+loop to a measurement record compared with the model, in about 620,000 core
+cycles. They use the platform's cell
 models and the RAM macro models without delays, start every register and
 macro word at x, and count the macro models against the netlist's macro list.
 ``make equiv-synth`` proves each synthesized unit top equal to its RTL, and
@@ -651,7 +701,8 @@ into the design. Each must be hit at least once in the run.
      - Hit by
    * - ``seg_code_meas_one_sample``
      - a segment switch, a code epoch and a measurement epoch on one sample
-     - ``corr_seg_code_meas``, ``corr_model_switch_epoch_measure``
+     - ``corr_seg_code_meas``, ``corr_model_switch_epoch_measure``;
+       ``top_seg_code_meas_l1``, ``top_seg_code_meas_l1l5``
    * - ``doppler_zero_code_wrap``
      - the Doppler crosses zero while the code NCO wraps on a block's last
        sample
@@ -661,7 +712,8 @@ into the design. Each must be hit at least once in the run.
      - ``handover_4s_l1``
    * - ``assist_mismatch``
      - an assistance stream off by one bit
-     - ``loop_mismatch``, ``loop_random``, ``loop_underrun``
+     - ``loop_mismatch``, ``loop_random``, ``loop_underrun``;
+       ``top_mismatch_l1``, ``top_mismatch_l1l5``
    * - ``fifo_overflow_tracking``
      - a FIFO overflow during tracking
      - ``top_fifo_overflow_l1``, ``top_fifo_overflow_l1l5``
@@ -669,6 +721,14 @@ into the design. Each must be hit at least once in the run.
      - a PPS request within one sample of a steering step
      - ``time_pps``, ``time_pps_l1``
 
+The top-level tests after a semicolon are not in the coverage run, because
+they take far too long under Verilator, so ``make coverage`` does not count
+them. Each was run once in the simulator, with the seed and plusargs of its
+``tests.mk`` row, with a copy of the cover properties that prints each hit.
+``seg_code_meas_one_sample`` was hit in L1 lane 0 of both builds and in L5
+lane 2 of the L1/L5 build, at the sample of count 122,760, and
+``assist_mismatch`` once in ``cpg_loop`` of each build, at the second
+integration of channel 0 (40.7 ms).
 Formal proofs
 -------------
 
