@@ -45,12 +45,20 @@ def main(argv=None):
     search.add_argument("--case", choices=("l1", "l5"), required=True)
     search.add_argument("--build", choices=("l1", "l1l5"), required=True)
     search.add_argument("--out", required=True)
-    search.add_argument("--handover", action="store_true", help="also set up channel 0 for a handover")
+    search.add_argument("--handover", action="store_true",
+                        help="also set up a channel for a handover (0 on L1, 24 on L5)")
+    search.add_argument("--gap-ms", type=float, default=0.0,
+                        help="leave the band samples out for this long after the search")
+
+    commands.add_parser("search-pair", help="write an L5 search on slot 0 and an L1 search on slot 1 at once") \
+        .add_argument("--out", required=True)
 
     search_check = commands.add_parser("search-check", help="compare a result record with the model")
     search_check.add_argument("--dir", required=True)
     search_check.add_argument("--record", required=True, help="the record's 32 words, one per line")
     search_check.add_argument("--number", type=int, default=0, help="result number of the record")
+    search_check.add_argument("--slot", type=int, default=0)
+    search_check.add_argument("--map", help="the map's beats, one per line, to compare as well")
 
     handover = commands.add_parser("handover-check", help="compare the records of a handed-over channel")
     handover.add_argument("--dir", required=True)
@@ -99,10 +107,13 @@ def main(argv=None):
                              arguments.allow_missing, arguments.first_count, arguments.first_epoch)
     if arguments.command == "search":
         from .topacq import write_search
-        return write_search(arguments.case, arguments.build, arguments.out, arguments.handover)
+        return write_search(arguments.case, arguments.build, arguments.out, arguments.handover, arguments.gap_ms)
+    if arguments.command == "search-pair":
+        from .topacq import write_search_pair
+        return write_search_pair(arguments.out)
     if arguments.command == "search-check":
         from .topacq import check_search
-        return check_search(arguments.dir, arguments.record, arguments.number)
+        return check_search(arguments.dir, arguments.record, arguments.number, arguments.slot, arguments.map)
     if arguments.command == "handover-check":
         from .topacq import check_handover
         return check_handover(arguments.dir, arguments.record, arguments.peak, arguments.block,

@@ -10,7 +10,8 @@ from .acqcase import make_case
 from .loop import MODE_FLL, LoopChannel, LoopGlobals, coefficients
 from .nco import BAND_L1, BAND_L5, BLOCK, ONE_CHIP, Channel, NcoState, Schedule, Segment, code_rate, signed, wrap
 from .records import Expected, Entry, compare, read_records
-from .signal import TRACK_RATE
+from .scenario import CHUNK, Scenario
+from .signal import NOISE_SIGMA, TRACK_RATE, amplitude, quantize
 from .topcase import CHANNELS, SPACING, Script, header_check, loop_config, prediction_ring
 from .tracker import TrackedChannel
 
@@ -21,29 +22,118 @@ SEARCHES = {
                freq_offset=40.0, rate_step_hz=0.4, coh_log2=3, noncoh=0, fe_shift=7, mf_shift=3,
                secondary_length=10),
 }
-HANDOVER_CHANNEL = 0
+HANDOVER_CHANNEL = {"l1": 0, "l5": 24}
 HANDOVER_RUN_MS = 8
 FLL_BW = 10.0
+
+# A gap starts on a whole L1 block GAP_MARGIN_MS after the search's last
+# sample. The band files go on for AFTER_GAP_MS and the tracked run after it,
+# which covers the testbench's wait before the command and the handover.
+L1_BLOCK_COUNTS = 2 * BLOCK
+GAP_MARGIN_MS = 1
+AFTER_GAP_MS = 16
+
+# Two searches at once in the L1/L5 build: L5 on slot 0 and L1 on slot 1, both
+# starting at their band's block 40, so they overlap in 7 of their 8 ms
+PAIR = (("l5", 0), ("l1", 1))
 
 # One far segment keeps the queue from running dry, so the engine never waits
 # and the handover ends with code NONE.
 FAR_BLOCKS = 1 << 20
 
 
-def slot_target(build):
-    return CHANNELS[build]
+def slot_target(build, slot=0):
+    return CHANNELS[build] + slot
 
 
-def load_case(folder):
+class GapScenario(Scenario):
+    """A scenario without band samples over the counts of a gap, which the band
+    driver fills with random samples of its own. The counts after the gap take
+    their noise from a generator of their own, so a gap of seconds costs nothing."""
+
+    def __init__(self, spec, gap):
+        super().__init__(spec)
+        self.gap = gap
+
+    def pieces(self):
+        first, last = self.gap
+        return [(0, first, 0), (last, self.spec.counts, 1)]
+
+    def band_codes(self, band):
+        if band in self._band:
+            return self._band[band]
+        spec = self.spec
+        members = [sat for sat in self.satellites if sat.band == band]
+        parts_i = []
+        parts_q = []
+        for lo, hi, stream in self.pieces():
+            rng = np.random.default_rng([spec.seed, band, stream])
+            codes_i = np.empty(hi - lo, dtype=np.int8)
+            codes_q = np.empty(hi - lo, dtype=np.int8)
+            for first in range(lo, hi, CHUNK):
+                count = min(CHUNK, hi - first)
+                counts = first + np.arange(count, dtype=np.int64)
+                total = rng.normal(0.0, NOISE_SIGMA, count) + 1j * rng.normal(0.0, NOISE_SIGMA, count)
+                for sat in members:
+                    signal = sat.windowed_baseband(counts, spec.window) if spec.window else sat.baseband(counts)
+                    total += amplitude(sat.cn0) * signal
+                codes_i[first - lo:first - lo + count] = quantize(total.real)
+                codes_q[first - lo:first - lo + count] = quantize(total.imag)
+            parts_i.append((lo, codes_i))
+            parts_q.append((lo, codes_q))
+        self._band[band] = (GapCodes(parts_i), GapCodes(parts_q))
+        return self._band[band]
+
+    def write_band_file(self, band, path):
+        """The lines of every count outside the gap, in count order."""
+        codes_i, codes_q = self.band_codes(band)
+        with open(path, "w") as handle:
+            for (lo, part_i), (_, part_q) in zip(codes_i.parts, codes_q.parts):
+                valid = self.valid(band, lo, len(part_i))
+                words = ((valid.astype(np.int64) << 8) | ((part_i.astype(np.int64) & 15) << 4)
+                         | (part_q.astype(np.int64) & 15))
+                for first in range(0, len(words), CHUNK):
+                    handle.write("\n".join(format(int(word), "03x") for word in words[first:first + CHUNK]))
+                    handle.write("\n")
+
+
+class GapCodes:
+    """Band codes by count, held only outside the gap."""
+
+    def __init__(self, parts):
+        self.parts = parts
+
+    def __getitem__(self, index):
+        lo, hi = index.start, index.stop
+        for first, values in self.parts:
+            if first <= lo and hi <= first + len(values):
+                return values[lo - first:hi - first]
+        raise ValueError(f"counts {lo} to {hi} lie in the gap, whose samples the testbench draws")
+
+
+def round_up(value, step):
+    return -(-value // step) * step
+
+
+def case_scenario(info, scenario):
+    """The scenario of a written search, with the gap of a late handover."""
+    spec = scenario.spec
+    spec.counts = info["counts"]
+    spec.epoch_start = info["epoch_start"]
+    spec.epoch_period = info["epoch_period"]
+    if info.get("gap"):
+        return GapScenario(spec, tuple(info["gap"]))
+    return scenario
+
+
+def load_case(folder, slot=None):
     with open(os.path.join(folder, "search.json")) as handle:
         info = json.load(handle)
+    if slot is not None and "searches" in info:
+        item = next(entry for entry in info["searches"] if entry["slot"] == slot)
+        info = dict(info, **item)
     scenario, target, config = make_case(info["case"], **SEARCHES[info["case"]])
-    scenario.spec.counts = info["counts"]
-    scenario.spec.epoch_start = info["epoch_start"]
-    scenario.spec.epoch_period = info["epoch_period"]
-    return info, scenario, target, config
-
-
+    return info, case_scenario(info, scenario), target, config
 
 
 def target_words(script, number, target, write_band):
@@ -84,8 +174,39 @@ def channel_segments(config, band):
     return [first, far]
 
 
-def write_search(case, build, folder, handover):
-    """Scenario, band files, setup.txt and search.txt of one search on slot 0."""
+def slot_words(script, slot, config, band, map_enable=False):
+    """The slot's registers, then START."""
+    base = 0x0800 + 0x40 * slot
+    script.comment(f"slot {slot}")
+    script.write(base + 0x08, band | (int(map_enable) << 2) | (config.coh_log2 << 4) | (config.noncoh << 8)
+                 | (config.mf_shift << 16) | (config.fe_shift << 24))
+    script.write(base + 0x0C, config.start_block)
+    script.write(base + 0x10, config.bin_spacing)
+    script.write(base + 0x14, config.rate_step)
+    script.write(base + 0x18, config.freq_o)
+    script.write(base + 0x1C, config.freq_o >> 32)
+    script.write(base + 0x20, config.rate_o)
+    script.write(base + 0x24, config.rate_o >> 32)
+    script.write(base + 0x28, config.frac)
+    script.write(base + 0x2C, ((config.frac >> 32) & 0xFF) | (config.chip << 16))
+    script.write(base + 0x30, config.period)
+    script.write(base + 0x34, config.sec_index | (config.sym_len << 16) | (config.sym_phase << 24))
+    script.write(base + 0x00, 1)
+    script.check(base + 0x04, 0x0, 0x100)
+
+
+def search_end(config, band):
+    """Count of the last band sample a search takes, plus one."""
+    scale = 2 if band == BAND_L1 else 1
+    return scale * BLOCK * config.start_block + 40920 * config.coherent * config.blocks
+
+
+def write_search(case, build, folder, handover, gap_ms=0):
+    """Scenario, band files, setup.txt and search.txt of one search on slot 0.
+
+    With a gap, the band files leave out the counts from shortly after the
+    search to gap_ms later, and gap.txt gives the testbench that range.
+    """
     scenario, target, config = make_case(case, **SEARCHES[case])
     start_block = config.start_block
     band = target.band
@@ -93,16 +214,27 @@ def write_search(case, build, folder, handover):
     milliseconds = config.coherent * config.blocks
     extra = 4 + (HANDOVER_RUN_MS + 4 if handover else 0)
     counts = scale * BLOCK * start_block + 40920 * (milliseconds + extra)
+    gap = None
+    if gap_ms:
+        first = round_up(search_end(config, band) + 40920 * GAP_MARGIN_MS, L1_BLOCK_COUNTS)
+        last = first + round_up(int(round(40920 * gap_ms)), L1_BLOCK_COUNTS)
+        gap = (first, last)
+        counts = last + 40920 * (AFTER_GAP_MS + HANDOVER_RUN_MS)
     spec = scenario.spec
     spec.counts = counts
     spec.build = build
+    channel = HANDOVER_CHANNEL[case]
     os.makedirs(folder, exist_ok=True)
-    info = dict(case=case, build=build, counts=counts, handover=handover,
+    info = dict(case=case, build=build, counts=counts, handover=handover, channel=channel, gap=gap,
                 epoch_start=spec.epoch_start, epoch_period=spec.epoch_period)
     with open(os.path.join(folder, "search.json"), "w") as handle:
         json.dump(info, handle, indent=1)
+    scenario = case_scenario(info, scenario)
     for written in scenario.bands() if build == "l1l5" else (BAND_L1,):
         scenario.write_band_file(written, os.path.join(folder, f"band_{'l1' if written == BAND_L1 else 'l5'}.hex"))
+    if gap:
+        with open(os.path.join(folder, "gap.txt"), "w") as handle:
+            handle.write(f"{gap[0]} {gap[1]}\n")
 
     slot = slot_target(build)
     satellite = scenario.satellites[0]
@@ -112,11 +244,11 @@ def write_search(case, build, folder, handover):
     load_code(setup, slot, satellite, prn)
     target_words(setup, slot, target, build == "l1l5")
     if handover:
-        load_code(setup, HANDOVER_CHANNEL, satellite, prn)
-        target_words(setup, HANDOVER_CHANNEL, target, False)
+        load_code(setup, channel, satellite, prn)
+        target_words(setup, channel, target, False)
         near, far = SPACING[band]
-        setup.write(0x7000 + 32 * HANDOVER_CHANNEL, near | (far << 8))
-        loop_words(setup, HANDOVER_CHANNEL, loop_settings(band, spec))
+        setup.write(0x7000 + 32 * channel, near | (far << 8))
+        loop_words(setup, channel, loop_settings(band, spec))
         setup.comment("stay in PULL_IN for the whole run")
         setup.write(0x0C60, 0x0804FF)
         setup.write(0x0108, spec.epoch_start)
@@ -128,26 +260,53 @@ def write_search(case, build, folder, handover):
     search = Script()
     prediction_ring(search, slot, config.segments)
     if handover:
-        prediction_ring(search, HANDOVER_CHANNEL, channel_segments(config, band))
-    base = 0x0800
-    search.comment("slot 0")
-    search.write(base + 0x08, band | (config.coh_log2 << 4) | (config.noncoh << 8) | (config.mf_shift << 16)
-                 | (config.fe_shift << 24))
-    search.write(base + 0x0C, config.start_block)
-    search.write(base + 0x10, config.bin_spacing)
-    search.write(base + 0x14, config.rate_step)
-    search.write(base + 0x18, config.freq_o)
-    search.write(base + 0x1C, config.freq_o >> 32)
-    search.write(base + 0x20, config.rate_o)
-    search.write(base + 0x24, config.rate_o >> 32)
-    search.write(base + 0x28, config.frac)
-    search.write(base + 0x2C, ((config.frac >> 32) & 0xFF) | (config.chip << 16))
-    search.write(base + 0x30, config.period)
-    search.write(base + 0x34, config.sec_index | (config.sym_len << 16) | (config.sym_phase << 24))
-    search.write(base + 0x00, 1)
-    search.check(base + 0x04, 0x0, 0x100)
+        prediction_ring(search, channel, channel_segments(config, band))
+    slot_words(search, 0, config, band)
     search.save(os.path.join(folder, "search.txt"))
-    print(f"search {case} ({build}): block {start_block}, {milliseconds} ms, {counts} counts")
+    print(f"search {case} ({build}): block {start_block}, {milliseconds} ms, {counts} counts"
+          + (f", no band samples from count {gap[0]} to {gap[1]}" if gap else ""))
+    return 0
+
+
+def write_search_pair(folder):
+    """An L5 search on slot 0 and an L1 search on slot 1 of the L1/L5 build, at
+    once, each writing its map to its own map ring."""
+    build = "l1l5"
+    cases = []
+    for case, slot in PAIR:
+        scenario, target, config = make_case(case, **SEARCHES[case])
+        cases.append((case, slot, scenario, target, config))
+    counts = max(search_end(config, target.band) for _, _, _, target, config in cases) + 40920 * 4
+    ends = sorted(search_end(config, target.band) for _, _, _, target, config in cases)
+    searches = []
+    for case, slot, scenario, target, config in cases:
+        # records are numbered in the order the searches end, which lie 1 ms apart
+        end = search_end(config, target.band)
+        searches.append(dict(case=case, slot=slot, end=end, number=ends.index(end)))
+    info = dict(build=build, counts=counts, searches=searches, epoch_start=cases[0][2].spec.epoch_start,
+                epoch_period=cases[0][2].spec.epoch_period)
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, "search.json"), "w") as handle:
+        json.dump(info, handle, indent=1)
+
+    setup = Script()
+    search = Script()
+    setup.comment("an L5 search on slot 0 and an L1 search on slot 1")
+    for case, slot, scenario, target, config in cases:
+        scenario.spec.counts = counts
+        band = target.band
+        scenario.write_band_file(band, os.path.join(folder, f"band_{'l1' if band == BAND_L1 else 'l5'}.hex"))
+        number = slot_target(build, slot)
+        load_code(setup, number, scenario.satellites[0], scenario.spec.satellites[0].prn)
+        target_words(setup, number, target, slot == 0)
+        prediction_ring(search, number, config.segments)
+    for case, slot, scenario, target, config in cases:
+        slot_words(search, slot, config, target.band, map_enable=True)
+    setup.save(os.path.join(folder, "setup.txt"))
+    search.save(os.path.join(folder, "search.txt"))
+    for item in searches:
+        print(f"search {item['case']} on slot {item['slot']}: samples end at count {item['end']}, "
+              f"result number {item['number']}")
     return 0
 
 
@@ -188,11 +347,14 @@ def expected_search(scenario, target, config):
     return search, result, statistic_float
 
 
-def check_search(folder, record_path, number):
-    """Compare the record read from the result ring with the model, word by word."""
-    info, scenario, target, config = load_case(folder)
+def check_search(folder, record_path, number, slot=0, map_path=None):
+    """Compare the record read from the result ring, and the map if given, with the
+    model word by word. A search of a pair takes its result number from the model."""
+    info, scenario, target, config = load_case(folder, slot)
+    if "number" in info:
+        number = info["number"]
     search, result, statistic_float = expected_search(scenario, target, config)
-    mine = record_words(search, result, number=number, slot=0, map_written=False)
+    mine = record_words(search, result, number=number, slot=slot, map_written=map_path is not None)
     seen = read_words(record_path)
     cases = []
     if len(seen) != 32:
@@ -208,6 +370,8 @@ def check_search(folder, record_path, number):
             elif word >= 28:
                 name = f"peaks {2 * (word - 28)} and {2 * (word - 28) + 1} index"
             cases.append((name, f"{mine[word]:#010x}", f"{seen[word]:#010x}"))
+    if map_path is not None:
+        cases += compare_map(result.cells, read_words(map_path))
     power, hypothesis, bin_index, rate = result.peaks[0]
     print(f"check: peak 0 hypothesis {hypothesis} bin {bin_index} rate {rate} power {power}, floor {result.floor}")
     floor = seen[3]
@@ -223,6 +387,29 @@ def check_search(folder, record_path, number):
         print(f"  {name}: expected {expected}, seen {got}")
     print(f"check: {len(cases)} differences")
     return 1 if cases else 0
+
+
+def compare_map(cells, beats):
+    """Map beats against the model's cells, four cells a beat (cell h + i in bits
+    32i + 31 to 32i), the first ten differences as cases."""
+    cells = [int(value) for value in cells.reshape(-1)]
+    wanted = len(cells) // 4
+    if len(beats) != wanted:
+        return [("map", f"{wanted} beats", f"{len(beats)} beats")]
+    cases = []
+    differ = 0
+    for beat, value in enumerate(beats):
+        for lane in range(4):
+            seen = (value >> (32 * lane)) & 0xFFFFFFFF
+            mine = cells[4 * beat + lane]
+            if seen != mine:
+                differ += 1
+                if len(cases) < 10:
+                    rate, rest = divmod(4 * beat + lane, 16 * 512)
+                    bin_index, hypothesis = divmod(rest, 512)
+                    cases.append((f"map cell h {hypothesis} bin {bin_index} rate {rate}", mine, seen))
+    print(f"check: map of {wanted} beats, {differ} cells differ")
+    return cases
 
 
 def seed_state(record, peak_field, target, segments):
@@ -292,7 +479,7 @@ def check_handover(folder, record_path, peak, armed_block, records_path, last_co
           f"period {armed.period} chip {armed.chip} frac {armed.frac:#x}")
 
     band = target.band
-    channel_id = HANDOVER_CHANNEL
+    channel_id = info.get("channel", HANDOVER_CHANNEL[info["case"]])
     schedule = Schedule(start_block=armed_block, state=armed, segments=list(rest), run=1)
     loop = LoopChannel(channel_id, loop_settings(band, spec), LoopGlobals(), MODE_FLL, 1)
     tracked = TrackedChannel(channel_id, target, schedule, SPACING[band], loop)
