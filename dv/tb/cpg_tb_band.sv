@@ -29,6 +29,10 @@ module cpg_tb_band (
   bit     capture_check = 1'b0;
   // Every sample driven while set goes out with valid low
   bit     force_missing = 1'b0;
+  // Counts that take random valid samples and no file line, so that a file
+  // can leave out a long stretch that no check needs
+  longint gap_first = -1;
+  longint gap_last = -1;
 
   initial begin
     valid    = 1'b0;
@@ -57,7 +61,7 @@ module cpg_tb_band (
   function automatic logic [8:0] next_word();
     logic [8:0] word;
     integer got;
-    if (random_samples) return {1'b1, 8'($urandom)};
+    if (random_samples || (count >= gap_first && count < gap_last)) return {1'b1, 8'($urandom)};
     got = $fscanf(file, "%h\n", word);
     if (got != 1) return 9'h000;
     return word;

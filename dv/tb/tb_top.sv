@@ -1110,6 +1110,7 @@ module tb_top;
   `include "tb_top_bias_tests.svh"
   `include "tb_top_time_tests.svh"
   `include "tb_top_reset_tests.svh"
+  `include "tb_top_acq_tests.svh"
 
   // ---------------------------------------------------------------------
   // Dispatch
@@ -1132,6 +1133,8 @@ module tb_top;
       "search_l1", "search_l5": test_search(test_name.substr(7, 8));
       "bias_pull": test_bias_pull();
       "handover": test_handover();
+      "handover_late": test_handover_late();
+      "search_pair": test_search_pair();
       "pps": test_pps();
       "pps_steer": test_pps_steer();
       "pps_resets": test_pps_resets();

@@ -161,6 +161,28 @@ top_search_l5_l1l5_TOP := tb_top
 top_search_l5_l1l5_ARGS := +test=search_l5 +reset_sync_edges=2 +max_cycles=6000000
 top_search_l5_l1l5_SEED := 53
 
+# A search, 20 ms with no channel running, then the handover. A 100-ms gap took
+# 9 and 11 minutes on a loaded machine.
+TESTS += top_handover_gap_l1
+top_handover_gap_l1_FILES := dv/tb/files_cover_l1.f
+top_handover_gap_l1_TOP := tb_top
+top_handover_gap_l1_ARGS := +test=handover_late +reset_sync_edges=2 +gap_ms=20 +max_cycles=30000000
+top_handover_gap_l1_SEED := 55
+top_handover_gap_l1_TIMEOUT := 1200
+
+TESTS += top_handover_gap_l1l5
+top_handover_gap_l1l5_FILES := dv/tb/files_cover_l1l5.f
+top_handover_gap_l1l5_TOP := tb_top
+top_handover_gap_l1l5_ARGS := +test=handover_late +reset_sync_edges=2 +gap_ms=20 +max_cycles=30000000
+top_handover_gap_l1l5_SEED := 56
+top_handover_gap_l1l5_TIMEOUT := 1200
+
+TESTS += top_search_pair_l1l5
+top_search_pair_l1l5_FILES := dv/tb/files_l1l5.f
+top_search_pair_l1l5_TOP := tb_top
+top_search_pair_l1l5_ARGS := +test=search_pair +reset_sync_edges=2 +max_cycles=6000000
+top_search_pair_l1l5_SEED := 54
+
 # The 200-ms code-bias runs take far longer than CI allows and run through
 # their own target.
 BIAS_TESTS := top_bias_l1 top_bias_l1l5
@@ -402,3 +424,25 @@ TESTS += top_reset_x_l1l5
 top_reset_x_l1l5_FILES := dv/tb/files_reset_x_l1l5.f
 top_reset_x_l1l5_TOP := tb_reset_x
 top_reset_x_l1l5_SEED := 82
+
+# A handover 4 s after its search takes 1.45 billion core cycles, hours of
+# simulation, so it runs through its own target, make test-handover-4s.
+# HANDOVER_LONG_MS runs a shorter gap through the same target.
+HANDOVER_LONG_MS ?= 4000
+HANDOVER_4S_TESTS := top_handover_4s_l1 top_handover_4s_l1l5
+top_handover_4s_l1_FILES := dv/tb/files_cover_l1.f
+top_handover_4s_l1_TOP := tb_top
+top_handover_4s_l1_ARGS := +test=handover_late +reset_sync_edges=2 +gap_ms=$(HANDOVER_LONG_MS) +max_cycles=1500000000
+top_handover_4s_l1_SEED := 57
+top_handover_4s_l1_TIMEOUT := 64800
+
+top_handover_4s_l1l5_FILES := dv/tb/files_cover_l1l5.f
+top_handover_4s_l1l5_TOP := tb_top
+top_handover_4s_l1l5_ARGS := +test=handover_late +reset_sync_edges=2 +gap_ms=$(HANDOVER_LONG_MS) +max_cycles=1500000000
+top_handover_4s_l1l5_SEED := 58
+top_handover_4s_l1l5_TIMEOUT := 64800
+
+.PHONY: test-handover-4s
+test-handover-4s:
+	$(shell mkdir -p $(TEST_OUT))$(file >$(TEST_OUT)/handover_4s.tsv,$(foreach t,$(HANDOVER_4S_TESTS),$(call test_row,$(t))$(newline)))
+	@$(PYTHON) scripts/run_tests.py --manifest $(TEST_OUT)/handover_4s.tsv --jobs $(JOBS) --out $(TEST_OUT)

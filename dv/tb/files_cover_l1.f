@@ -1,0 +1,2 @@
+-F files_l1.f
+cpg_tb_cover.sv
