@@ -249,12 +249,13 @@ Every test runs in both builds on a fixed seed. The names below are the
        model placing the filled counts in one or two runs.
 
 The search and handover tests run in one build each, because their cost is in
-the search itself. The model command ``search`` writes the scenario, the
-register script that loads the codes and target settings of the slot's target,
-and the script that fills the slot's prediction ring, writes the slot's
-registers and starts the search at block 40. ``search-check`` recomputes the
-search bit for bit from the same samples and ``handover-check`` builds the
-handed-over state from the record's seed words.
+the search itself, except the late handover, which runs in both builds with an
+L5 search and channel in the L1/L5 build. The model command ``search`` writes
+the scenario, the register script that loads the codes and target settings of
+the slot's target, and the script that fills the slot's prediction ring, writes
+the slot's registers and starts the search at block 40. ``search-check``
+recomputes the search bit for bit from the same samples and ``handover-check``
+builds the handed-over state from the record's seed words.
 
 .. list-table::
    :header-rows: 1
@@ -289,6 +290,33 @@ handed-over state from the record's seed words.
        a 10-chip secondary code at 45 dB-Hz, N = 8, M = 1).
      - As ``top_search_l1``, with the slot's ``BAND`` and the L5 ``K_aid``
        and ``G_nom`` written into its target.
+   * - ``top_search_pair_l1l5``
+     - An L5 search on slot 0 and an L1 search on slot 1 at once (the cases of
+       ``top_search_l5_l1l5`` and ``top_search_l1``, each from block 40 of its
+       band, so they share the matched filter for 7 of their 8 ms), with
+       ``MAP_EN`` set and a map ring for each slot.
+     - Both records and both maps (8,192 beats each) equal to the model, the
+       L5 record numbered 0 and the L1 record 1 because the L5 search ends
+       1 ms earlier; each slot's ``STATUS``, ``LAST`` and ``FLOOR``;
+       ``RESULT_NEXT`` at 2; the map flag in both records.
+   * - ``top_handover_gap``
+     - A search on slot 0, then 20 ms with no channel running, then a HANDOVER
+       of peak 0 to channel 0 (L1 build) or channel 24 (L1/L5 build, L5
+       search), tracked for 8 ms as in ``top_handover_l1``. Over the gap the
+       band driver sends random samples, because the model writes no band
+       samples there (``search --gap-ms``).
+     - As ``top_handover_l1``, with ``LAST_BLOCK`` two blocks after the
+       band's block at the engine's answer at most, 624 L1 or 1,248 L5
+       blocks after the search's start block. The model steps the seed
+       across the gap and every record matches bit for bit.
+   * - ``top_handover_4s``
+     - ``top_handover_gap`` with a gap of 4 s (``HANDOVER_LONG_MS``, 4,000 by
+       default), about 1.45 billion core cycles. Runs outside CI through
+       ``make test-handover-4s``.
+     - ``LAST_BLOCK`` at least 79,922 blocks after the search's start block
+       and the ``handover_after_4s`` condition seen by ``cpg_tb_cover.sv``,
+       which reports it to the testbench because the simulator counts no
+       cover property; every record bit for bit.
 
 ``model_selftest`` runs the model's own self-test (both NCO engines against
 each other and against every lane case, and the loop's tables and example
@@ -548,6 +576,39 @@ The 200-ms code-bias run takes about eight minutes per build and runs through
 ``make test-bias``, outside CI. The CI tests take 70 to 200 s each, including
 the model's own runs, so the top-level tests of both builds take about five
 minutes of wall time on 8 cores next to the unit tests.
+
+The rate with no channel running was measured over the 1-s gap of
+``top_handover_4s_l1`` and ``top_handover_4s_l1l5``, run side by side with
+``make test-handover-4s HANDOVER_LONG_MS=1000`` while other work kept the
+machine's load average between 8 and 32:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Core cycles
+     - Wall time
+     - Rate
+     - 4 s of stream
+   * - L1
+     - 360,324,157
+     - 3,729 s
+     - 96,600 cycles/s
+     - about 4.1 hours
+   * - L1/L5
+     - 360,143,998
+     - 4,157 s
+     - 86,600 cycles/s
+     - about 4.6 hours
+
+The 4-s handover therefore runs through ``make test-handover-4s`` and has not
+been run to 4 s yet. Both 1-s runs passed (3,996 s and 4,531 s in all), with
+channel 0 armed 20,208 L1 blocks and channel 24 armed 40,412 L5 blocks after
+the search's start block, armed about 20,000 and 40,000 core cycles after the
+command, and every record bit for bit with the model. In CI the handover comes
+20 ms after its search. ``top_handover_gap_l1`` took 382 s and
+``top_handover_gap_l1l5`` 450 s with a load average near 25, and with a 100-ms
+gap they had taken 542 s and 647 s.
 
 Netlist checks
 --------------
