@@ -96,9 +96,9 @@ task automatic check_slot_after(input integer slot);
   u_axil.read(16'h0804 + 16'(64 * slot), status);
   if (status[2:0] != 0 || status[7:4] != 0 || status[9:8] != 0)
     fail($sformatf("slot %0d STATUS %08h after its search", slot, status));
-  u_axil.read_check(slot ? REG_LAST1 : REG_LAST0, 32'h8000_0000 | result_words[0][15:0],
-                    32'h800F_FFFF);
-  u_axil.read_check(slot ? REG_FLOOR1 : REG_FLOOR0, result_words[3]);
+  u_axil.read_check((slot != 0) ? REG_LAST1 : REG_LAST0,
+                    32'h8000_0000 | {16'd0, result_words[0][15:0]}, 32'h800F_FFFF);
+  u_axil.read_check((slot != 0) ? REG_FLOOR1 : REG_FLOOR0, result_words[3]);
 endtask
 
 // ---------------------------------------------------------------------
