@@ -22,8 +22,20 @@ export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 
-# Macros keep 2 um of halo, as the platform's power grid for macros does
-export MACRO_PLACE_HALO = 2 2
+# Floorplan of each unit
+# Units with macros get more room, so that the macros' halos and the channels
+# between them fit. A halo of 4 um keeps two pin edges that face each other
+# apart by the pins' own escape tracks.
+UTILIZATION_cpg_acqmf  = 50
+UTILIZATION_cpg_acqpost = 50
+UTILIZATION_cpg_corr   = 45
+UTILIZATION_cpg_pred   = 30
+UTILIZATION_cpg_loop   = 35
+HALO_cpg_pred          = 4 4
+HALO_cpg_loop          = 4 4
+
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
+export MACRO_PLACE_HALO ?= $(or $(HALO_$(DESIGN_NAME)),2 2)
 
 # Each macro moved so that a via track passes just outside its pin edge
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_snap.tcl
@@ -36,7 +48,6 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY   ?= 0.60
@@ -56,6 +67,11 @@ export HOLD_SLACK_MARGIN ?= 10
 
 # Fan-out limit before the placed design is repaired
 export PRE_RESIZE_TCL = $(SYN_DIR)/fanout.tcl
+
+# Bound on the spread of the Gray-coded FIFO pointers (one core period, ps)
+ifeq ($(DESIGN_NAME),cpg_fe)
+export GRAY_SKEW_MAX = 2780
+endif
 
 # Sign-off of both corners after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl

@@ -70,13 +70,21 @@ def unit_line(out, unit, gray):
             checks = int(figure(r"^macro_hold_checks %s ([0-9]+)$" % corner, signoff, signoff_path))
             if checks == 0:
                 failures.append("no hold check at the macros at %s" % corner)
+    flops, macro_range, skew = figure(r"^clock_skew WC clk flops (\S+) macros (\S+) skew %s$" % NUMBER,
+                                      signoff, signoff_path)
+    fields.update(skew_ps=float(skew), flop_clock=flops, macro_clock=macro_range)
+    hold, total = figure(r"^hold_buffers ([0-9]+) of ([0-9]+)$", signoff, signoff_path)
+    if int(total) == 0:
+        raise Missing("%s: no cells counted" % signoff_path)
+    fields.update(hold_buffers=int(hold), hold_share="%.1f%%" % (100.0 * int(hold) / int(total)))
     unrouted = int(figure(r"^unrouted_nets ([0-9]+)$", signoff, signoff_path))
     fields["unrouted"] = unrouted
     if unrouted:
         failures.append("%d nets unrouted" % unrouted)
 
     # Anything else in the report is a finding of the port delay check
-    known = re.compile(r"^(corner |port_clock_latency |cells |macro_hold_checks |unrouted_nets |gray_skew|\s*$)")
+    known = re.compile(r"^(corner |port_clock_latency |cells |macro_hold_checks |unrouted_nets |gray_skew|"
+                       r"clock_skew |hold_buffers |\s*$)")
     findings = [line for line in signoff.splitlines() if not known.match(line)]
     fields["port_findings"] = len(findings)
     if findings:
@@ -120,14 +128,46 @@ def stopped_fields(out, unit):
     return fields
 
 
+TABLE = (("Unit", "unit"), ("Result", "result"), ("Cells", "cells"), ("Macros", "macros"),
+         ("Area um2", "area_um2"), ("Setup WC", "WC_setup"), ("Hold WC", "WC_hold"),
+         ("Setup BC", "BC_setup"), ("Hold BC", "BC_hold"), ("DRC", "drc"), ("Skew ps", "skew_ps"),
+         ("Hold buffers", "hold"), ("Minutes", "minutes"))
+
+
+def table_row(fields, failures):
+    row = dict(fields)
+    row["result"] = "pass" if not failures else "miss"
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            row["%s_%s" % (corner, check)] = "%s / %s" % (fields["%s_%s_wns" % (corner, check)],
+                                                          fields["%s_%s_tns" % (corner, check)])
+    row["hold"] = "%d (%s)" % (fields["hold_buffers"], fields["hold_share"])
+    return [str(row[key]) for _, key in TABLE]
+
+
+def print_table(rows):
+    """The results as a reStructuredText table, one row per unit."""
+    header = [title for title, _ in TABLE]
+    widths = [max(len(cells[i]) for cells in rows + [header]) for i in range(len(header))]
+    rule = " ".join("=" * width for width in widths)
+    print(rule)
+    print(" ".join(title.ljust(width) for title, width in zip(header, widths)).rstrip())
+    print(rule)
+    for cells in rows:
+        print(" ".join(cell.ljust(width) for cell, width in zip(cells, widths)).rstrip())
+    print(rule)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/pnr")
     parser.add_argument("--gray", nargs="*", default=["cpg_fe"], help="units with a dual-clock FIFO")
+    parser.add_argument("--table", action="store_true", help="also print the results table")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
     failed = 0
+    rows = []
     for unit in args.units:
         try:
             fields, failures = unit_line(args.out, unit, unit in args.gray)
@@ -138,6 +178,9 @@ def main():
         verdict = "PASS" if not failures else "FAIL " + "; ".join(failures)
         print(" ".join("%s=%s" % (key, value) for key, value in fields.items()) + " " + verdict)
         failed += bool(failures)
+        rows.append(table_row(fields, failures))
+    if args.table and rows:
+        print_table(rows)
     return 1 if failed else 0
 
 

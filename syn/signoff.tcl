@@ -35,6 +35,56 @@ foreach inst [$block getInsts] {
 set dbu [$block getDbUnitsPerMicron]
 puts $channel [format "cells %d macros %d area_um2 %.1f" $cells $macros [expr {$area / $dbu / $dbu}]]
 
+# Clock skew at WC over the clock pins of flops and macros
+# The macros are no registers to the timer, so their clock pins are found by
+# name. Each range goes into the report, the whole spread is the skew.
+proc cpg_clock_range {pins} {
+  set arrivals {}
+  foreach pin $pins {
+    set arrival [get_property $pin arrival_max_rise]
+    if {[string is double -strict $arrival]} {
+      lappend arrivals $arrival
+    }
+  }
+  if {[llength $arrivals] == 0} {
+    return {}
+  }
+  set arrivals [lsort -real $arrivals]
+  return [list [lindex $arrivals 0] [lindex $arrivals end]]
+}
+
+set macro_clock_pins {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    foreach name {clk rclk wclk} {
+      set pin [get_pins -quiet "[$inst getName]/$name"]
+      if {[llength $pin] > 0} {
+        lappend macro_clock_pins $pin
+      }
+    }
+  }
+}
+set flop_range [cpg_clock_range [all_registers -clock clk -clock_pins -edge_triggered]]
+set macro_range [cpg_clock_range $macro_clock_pins]
+set all_range [cpg_clock_range [concat [all_registers -clock clk -clock_pins -edge_triggered] \
+  $macro_clock_pins]]
+if {$all_range ne ""} {
+  lassign $all_range early late
+  puts $channel [format "clock_skew WC clk flops %s macros %s skew %.1f" \
+    [expr {$flop_range eq "" ? "none" : [format "%.1f-%.1f" {*}$flop_range]}] \
+    [expr {$macro_range eq "" ? "none" : [format "%.1f-%.1f" {*}$macro_range]}] \
+    [expr {$late - $early}]]
+}
+
+# Cells that hold repair added, by the name the repair gives them
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts $channel "hold_buffers $hold_buffers of $cells"
+
 # Hold checks at the macros' inputs, which both corners must time
 if {$macros > 0} {
   set macro_cells [get_cells -hierarchical *u_macro]
