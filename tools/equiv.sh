@@ -2,7 +2,9 @@
 # eqcheck of one unit netlist, routed or synthesized, against its RTL
 # Usage: tools/equiv.sh UNIT SYN_DIR NETLIST OUT_DIR "CELL_LIBS" "MACRO_LIBS" BUDGET_S [GOLDEN_X]
 # SYN_DIR holds the unit's synthesis run with its stages. GOLDEN_X is free
-# (the default) or dont_care.
+# (the default) or dont_care. A netlist other than SYN_DIR/netlist.v is proved
+# in two steps: the synthesized netlist against the RTL, with the stages as
+# hints, and then the given netlist against the synthesized one.
 set -u
 unit=$1
 syn=$(realpath "$2")
@@ -24,9 +26,14 @@ done
 # eqcheck refuses links and inputs in its own folder, so the inputs go one
 # folder below a real one
 netlist=$(realpath "$netlist")
+chained=0
+if [ "$netlist" != "$syn/netlist.v" ]; then
+  chained=1
+fi
 rm -rf "$out" && mkdir -p "$out/in"
 out=$(realpath "$out")
 cd "$out" || exit 1
+cp "$syn/netlist.v" in/syn.v
 cp "$netlist" in/net.v
 cp -r "$syn/stages" in/st
 
@@ -44,25 +51,47 @@ clocks="'clk'"
 if grep -q "input fe_clk" in/net.v; then
   clocks="'clk', 'fe_clk'"
 fi
-{
-  echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$unit'"
-  echo "verilog_design2_top: '$unit'"
-  echo "liberty_files: [$(IFS=,; echo "${lib_list[*]}")]"
-  echo "mode: replace"
-  echo "golden_x: $golden_x"
-  echo "coarse_cells: true"
-  echo "clock: [$clocks]"
-  echo "control_rule: off"
-  echo "hints: ['in/st']"
-  echo "budget_wall_s: $budget"
-} > job.yaml
 
-start=$(date +%s)
-eqcheck --config job.yaml > eqcheck.log 2>&1
-status=$?
-verdict=$(grep -o 'Verdict: [A-Z_]*' eqcheck.log | tail -1)
-echo "$unit: eqcheck exit $status, ${verdict:-no verdict}, $(( $(date +%s) - start )) s, see $out/eqcheck.log"
-exit $status
+# One job: $1 name, $2 golden, $3 candidate, $4 golden of Yosys cells (true or
+# false), $5 hints (a folder or nothing)
+write_job() {
+  {
+    echo "input_paths:"
+    echo "  - ['$2', 'in/ref.v.boxes']"
+    echo "  - ['$3', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$unit'"
+    echo "verilog_design2_top: '$unit'"
+    echo "liberty_files: [$(IFS=,; echo "${lib_list[*]}")]"
+    echo "mode: replace"
+    echo "golden_x: $golden_x"
+    echo "coarse_cells: $4"
+    echo "clock: [$clocks]"
+    echo "control_rule: off"
+    if [ -n "$5" ]; then
+      echo "hints: ['$5']"
+    fi
+    echo "budget_wall_s: $budget"
+  } > "$1.yaml"
+}
+
+# One proof: $1 name; prints its line and returns the exit of eqcheck
+prove() {
+  local start status verdict
+  start=$(date +%s)
+  eqcheck --config "$1.yaml" > "$1.log" 2>&1
+  status=$?
+  verdict=$(grep -o 'Verdict: [A-Z_]*' "$1.log" | tail -1)
+  echo "$unit: $1 eqcheck exit $status, ${verdict:-no verdict}, $(( $(date +%s) - start )) s, see $out/$1.log"
+  return $status
+}
+
+if [ $chained -eq 0 ]; then
+  write_job eqcheck in/ref.v in/net.v true in/st
+  prove eqcheck
+  exit $?
+fi
+
+write_job rtl_syn in/ref.v in/syn.v true in/st
+write_job syn_net in/syn.v in/net.v false ""
+prove rtl_syn || exit $?
+prove syn_net

@@ -4,7 +4,7 @@ SYN_OUT        ?= build/syn
 SYN_THREADS    ?= 2
 SYN_SDC        ?= syn/cpg.sdc
 SYN_UNITS      ?= cpg_bus cpg_fe cpg_time cpg_pred cpg_gen cpg_corr cpg_loop cpg_chan \
-                  cpg_meas cpg_acq
+                  cpg_meas cpg_acqmf cpg_acqpost
 SYN_UNIT_L5    ?= 1
 SYN_PATHS      ?= 5
 SYN_ENDPOINTS  ?= 50
