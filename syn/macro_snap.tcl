@@ -8,6 +8,11 @@
 # that track covers the outer half of the pin and stays 38 nm from the straps,
 # which is where the two macros of cpg_bus happened to sit, and they routed
 # clean.
+#
+# The router may still take a track just inside the edge for a via when the
+# one outside is busy, and that via's M4 again meets the straps (3 violations
+# at one macro of cpg_pred). A blockage of the upper layer 30 nm to 200 nm
+# inside the pin edge keeps those tracks free.
 
 proc cpg_macro_snap {} {
   set block [ord::get_db_block]
@@ -70,6 +75,14 @@ proc cpg_macro_snap {} {
       $inst setPlacementStatus $status
       incr moved
     }
+
+    # Strip of the via layer's tracks just inside the pin edge kept free
+    set inward [expr {$outside < 0 ? 1 : -1}]
+    set strip_near [expr {$edge + $shift + $inward * round(0.030 * [$block getDbUnitsPerMicron])}]
+    set strip_far [expr {$edge + $shift + $inward * round(0.200 * [$block getDbUnitsPerMicron])}]
+    set box [$inst getBBox]
+    odb::dbObstruction_create $block $track_layer [expr {min($strip_near, $strip_far)}] [$box yMin] \
+      [expr {max($strip_near, $strip_far)}] [$box yMax]
     puts "macro_snap [$inst getName] edge $edge shift $shift"
   }
   puts "macro_snap: $moved macros moved"
