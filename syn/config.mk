@@ -27,15 +27,25 @@ export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 # between them fit. A halo of 4 um keeps two pin edges that face each other
 # apart by the pins' own escape tracks.
 UTILIZATION_cpg_acqmf  = 50
-UTILIZATION_cpg_acqpost = 50
 UTILIZATION_cpg_corr   = 45
 UTILIZATION_cpg_pred   = 30
 UTILIZATION_cpg_loop   = 35
 HALO_cpg_pred          = 4 4
 HALO_cpg_loop          = 4 4
 
-export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export MACRO_PLACE_HALO ?= $(or $(HALO_$(DESIGN_NAME)),2 2)
+
+# The 64 tall RAM macros of the post-processor stand by hand in two rows, on
+# a die sized for the rows and their 20 um channels (macro_rows.tcl)
+ifeq ($(DESIGN_NAME),cpg_acqpost)
+export DIE_AREA            = 0 0 1000 462
+export CORE_AREA           = 2 2 998 460
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_rows.tcl
+export CPG_ROW_MASTER      = fakeram7_2048x39
+export CPG_ROW_CHANNEL     = 20
+else
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
+endif
 
 # Each macro moved so that a via track passes just outside its pin edge
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_snap.tcl
@@ -52,17 +62,17 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY   ?= 0.60
 
-# Ports are timed against virtual clocks, which take the latency of the
-# unit's tree after clock tree synthesis. The timing repair of the clock tree
-# stage would run before that, so it is left to the global route stage.
+# Ports are timed against virtual clocks until the tree is built. After it
+# each port delay counts from the clock's arrival at a flop of the unit, at
+# every corner. The timing repair of the clock tree stage would run before
+# that, so it is left to the global route stage.
 export CPG_IO_CLOCKS          = 1
 export CPG_IO_LATENCY_NOW     = 1
 export POST_CTS_TCL           = $(SYN_DIR)/io_latency.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
-export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/grt_hold.tcl
 
-# Hold margin of the global route repair at both corners, in ps, for the
-# parasitics of the detailed route
+# Hold margin of the global route repair, in ps, for the parasitics of the
+# detailed route
 export HOLD_SLACK_MARGIN ?= 10
 
 # Fan-out limit before the placed design is repaired

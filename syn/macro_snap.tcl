@@ -41,6 +41,7 @@ proc cpg_macro_snap {} {
       if {$pin_layer ne ""} {
         set pin_box [$iterm getBBox]
         set pin_x [expr {([$pin_box xMin] + [$pin_box xMax]) / 2}]
+        set pin_y [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
         break
       }
     }
@@ -67,11 +68,27 @@ proc cpg_macro_snap {} {
     lassign [$grid getGridPatternX 0] origin count step
     set offset [expr {($edge + $outside - $origin) % $step}]
     set shift [expr {$offset <= $step / 2 ? -$offset : $step - $offset}]
-    if {$shift != 0} {
+
+    # Pins on the tracks of their own layer, or the router finds no access
+    # point. Macros placed by hand in the top row of cpg_acqpost sat off
+    # these tracks, and 4,793 pins had none.
+    set rise 0
+    set pin_grid [$block findTrackGrid $pin_layer]
+    if {$pin_grid ne "NULL" && [$pin_grid getNumGridPatternsY] > 0} {
+      lassign [$pin_grid getGridPatternY 0] origin count step
+      set offset [expr {($pin_y - $origin) % $step}]
+      set rise [expr {$offset <= $step / 2 ? -$offset : $step - $offset}]
+      set core [$block getCoreArea]
+      if {[$bbox yMin] + $rise < [$core yMin] || [$bbox yMax] + $rise > [$core yMax]} {
+        set rise [expr {$rise < 0 ? $rise + $step : $rise - $step}]
+      }
+    }
+
+    if {$shift != 0 || $rise != 0} {
       set status [$inst getPlacementStatus]
       $inst setPlacementStatus PLACED
       lassign [$inst getLocation] x y
-      $inst setLocation [expr {$x + $shift}] $y
+      $inst setLocation [expr {$x + $shift}] [expr {$y + $rise}]
       $inst setPlacementStatus $status
       incr moved
     }
@@ -83,7 +100,7 @@ proc cpg_macro_snap {} {
     set box [$inst getBBox]
     odb::dbObstruction_create $block $track_layer [expr {min($strip_near, $strip_far)}] [$box yMin] \
       [expr {max($strip_near, $strip_far)}] [$box yMax]
-    puts "macro_snap [$inst getName] edge $edge shift $shift"
+    puts "macro_snap [$inst getName] edge $edge shift $shift rise $rise"
   }
   puts "macro_snap: $moved macros moved"
 }

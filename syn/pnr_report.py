@@ -50,14 +50,17 @@ def unit_line(out, unit, gray):
     signoff = read(signoff_path)
 
     fields = {"unit": unit, "flow_exit": status, "minutes": "%.1f" % (seconds / 60.0)}
+    virtual = int(figure(r"^virtual_clocks ([0-9]+)$", signoff, signoff_path))
     for corner in CORNERS:
-        latency = figure(r"^port_clock_latency %s (.*)$" % corner, signoff, signoff_path)
-        if not re.match(r"^clk_io -?[0-9.]+ -?[0-9.]+", latency):
-            raise Missing("%s: no latency of clk_io at %s" % (signoff_path, corner))
+        reference = figure(r"^port_reference %s (.*)$" % corner, signoff, signoff_path)
+        if not re.match(r"^clk -?[0-9.]+", reference):
+            raise Missing("%s: no reference arrival of clk at %s" % (signoff_path, corner))
     cells, macros, area = figure(r"^cells ([0-9]+) macros ([0-9]+) area_um2 " + NUMBER, signoff,
                                  signoff_path)
     fields.update(cells=cells, macros=macros, area_um2=area)
     failures = []
+    if virtual:
+        failures.append("%d virtual port clocks left" % virtual)
     for corner in CORNERS:
         values = figure(r"^corner %s setup_wns %s setup_tns %s hold_wns %s hold_tns %s$" %
                         ((corner,) + (NUMBER,) * 4), signoff, signoff_path)
@@ -83,7 +86,7 @@ def unit_line(out, unit, gray):
         failures.append("%d nets unrouted" % unrouted)
 
     # Anything else in the report is a finding of the port delay check
-    known = re.compile(r"^(corner |port_clock_latency |cells |macro_hold_checks |unrouted_nets |gray_skew|"
+    known = re.compile(r"^(corner |virtual_clocks |port_reference |cells |macro_hold_checks |unrouted_nets |gray_skew|"
                        r"clock_skew |hold_buffers |\s*$)")
     findings = [line for line in signoff.splitlines() if not known.match(line)]
     fields["port_findings"] = len(findings)

@@ -5,10 +5,11 @@
 set report [file join $::env(REPORTS_DIR) 6_signoff.rpt]
 set channel [open $report w]
 
-# Slack of each corner, the port clocks with that corner's tree latency
+# Slack of each corner, the port delays counted from the tree
 source [file join [file dirname [info script]] io_latency.tcl]
+puts $channel "virtual_clocks [llength [get_clocks -quiet {clk_io fe_clk_io}]]"
 foreach corner $::env(CORNERS) {
-  puts $channel "port_clock_latency $corner [cpg_io_latency $corner]"
+  puts $channel "port_reference $corner [cpg_io_reference_arrivals $corner]"
   puts $channel [format "corner %s setup_wns %.1f setup_tns %.1f hold_wns %.1f hold_tns %.1f" \
     $corner \
     [worst_slack -max -corner $corner] [total_negative_slack -max -corner $corner] \
