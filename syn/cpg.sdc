@@ -21,9 +21,10 @@ if {[llength $fe_clock_port] > 0} {
 
 # Port clocks
 # In layout the ports are timed against virtual clocks of the same periods.
-# After clock tree synthesis their latency is set to that of the unit's own
-# registers, because the registers of a neighbouring unit hang on the same
-# tree. Synthesis has ideal clocks and times the ports against the real ones.
+# After clock tree synthesis the layout counts each port delay from the real
+# clock's arrival at one of the unit's own registers, because the registers of
+# a neighbouring unit hang on the same tree. Synthesis has ideal clocks and
+# times the ports against the real ones.
 set core_port_clock clk
 set fe_port_clock fe_clk
 set core_group [list clk]
