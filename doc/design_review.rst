@@ -86,7 +86,7 @@ First review
      - minor
      - Segments reach the engine through a FIFO filled by burst fetches, and
        lateness is judged against the engine's own block.
-     - ``handover_4s_l1`` (80,008 L1 blocks with 1-ms segments in 117,306
+     - ``handover_4s_l1`` (80,008 L1 blocks with 1-ms segments in 117,308
        cycles, 1.47 cycles per block, state bit for bit with the model).
 
 Second review
@@ -278,6 +278,7 @@ changed the design or its specification.
        held back, where the correlator's rules call it due and apply it late.
        The lane tests the sign of the block less the due block.
      - minor
-     - Not fixed (known issues).
-     - ``corr_due_wrap`` and the ``due`` proof of ``corr_apply``, both listed
-       as known failures.
+     - Fixed: the lane tests the due block less the block, for corrections
+       and commands alike.
+     - ``corr_due_wrap``, ``corr_cmd_due_wrap`` and both proofs of
+       ``corr_apply``.

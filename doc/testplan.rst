@@ -304,8 +304,27 @@ The correlator's unit testbench runs the model's lane cases, which cover code
 epochs on a block's first and last sample, a dump across blocks, the Doppler
 crossing zero while the code NCO wraps on a block's last sample, a segment
 switch, a code epoch and a measurement epoch on one sample, a correction
-applied at block ``k + 2``, a stale correction from an earlier run and an
-invalid block. The model's README describes them and their files.
+applied at block ``k + 2``, a stale correction from an earlier run, an
+invalid block, and corrections at the edges of their arithmetic on both bands
+(``corr_model_correction_edges`` and ``corr_model_correction_edges_l5``). In
+every lane case the testbench also compares the NCO state bit for bit at each
+block start of the case's channel, after the block's correction and segment
+switch, and the prediction context the lane writes back for the next block.
+The model's README describes them and their files.
+
+Handover engine and NCO jump
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The handover tests write each case with the engine's reference model
+(``dv/unit/handover/handover_case.py``) and check the armed state bit for bit,
+the segments popped and left, at most four cycles per block, and that
+``ff_done_valid`` rises 16 cycles after the engine reaches block ``A``. The
+jump tests (``gen_jump``, ``gen_jump_verilator``) compare random jumps with
+per-sample steps and check that every result comes 6 cycles after its jump.
+Several multiplier operands are kept in two or more registers to spread their
+load, and the bound checkers assert that each copy holds the operand's value
+whenever its products are formed and that the phase and code sums have settled
+when the engine answers.
 
 Front-end statistics
 ~~~~~~~~~~~~~~~~~~~~
@@ -350,6 +369,71 @@ The bound checker asserts that a held bank never changes, that present and
 missing add up to 2^k at every copy, that sequence numbers rise by one and
 that ``FE_STATS`` pulses once per edge with a copy. Its cover points are a
 release on the ready edge and a lost window.
+
+Assistance buffer
+~~~~~~~~~~~~~~~~~
+
+``tb_loop_assist`` tests ``cpg_loop_assist`` alone against a model of its own
+that keeps, per channel, the stream index of the oldest held word and the
+number of words held. A lookup takes effect in the cycle after it is made and
+is answered three cycles after it. The lookups come in consecutive cycles, on
+the same channel or a new one, and meet refills and flushes of their channel
+in the same cycle. The ring reader answers with random gaps, short answers
+and errors. Every answer (done, found, sign bit) and every ``fetch_error``
+pulse is compared, and the run fails if it saw too few found and missed
+words, back-to-back lookups, or lookups with a refill or a flush in their
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``loop_assist``
+     - 200,000 cycles with a lookup in 60% of them, on seven channels, five
+       of them assisted.
+   * - ``loop_assist_dense``
+     - The same with a lookup in 95% of the cycles.
+
+The bound checker asserts that every lookup is for a channel of the build and
+is answered exactly three cycles later, and covers two lookups in a row.
+
+PPS_EN next to a kept second
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A second that the look-ahead found while ``PPS_EN`` was clear is handed over
+only if the live count of the previous cycle was below its count.
+``time_pps_enable_edge`` and ``time_pps_enable_edge_l1`` stop the count stream
+one count short of such a second, then place the write request that sets
+``PPS_EN`` and the second's count on chosen cycles, with the count from three
+cycles ahead of the request to two cycles after it. The second must fire when
+the count comes with the request or later, and not otherwise.
+
+The hand-over was guarded twice, by its own count compare and by a drop of
+the kept second once the count was reached. Each guard was removed alone in a
+copy of ``cpg_time_pps.v`` and every time test was run against it, with
+``make mutants MUTANT_TABLE=T MUTANT_UNITS=U`` and a table ``T`` under
+``build/`` that holds one row per removal and test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Guard removed
+     - Tests that fail
+     - Tests that pass
+   * - count compare of the hand-over
+     - ``time_pps_enable_edge``, ``time_pps_enable_edge_l1`` (the count one
+       cycle ahead of the request fires the second)
+     - the other 14
+   * - drop once the count was reached
+     - none
+     - all 16
+
+No case can tell the drop apart, as the PPS section of the time base
+specification explains, so it was removed from the RTL. Against the RTL
+without it, removing the count compare also fails ``time_pps_enable`` and
+``time_pps_enable_l1``, and the other 12 time tests pass.
 
 Acquisition against the floating-point detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -659,7 +743,7 @@ assertion in the bound checkers, so the simulation tests check it too.
    * - ``bus_wr.commit``
      - a record commits after the responses of all its beats and carries any
        error to the ring table
-     - records of 1 to 4 beats, bounded at depth 14
+     - records up to 40 beats, unbounded (k-induction, depth 3)
    * - ``bus_rd.transfers``
      - every burst belongs to one request and stays within one part of it,
        each beat reaches the client of its burst one cycle later with its
@@ -671,14 +755,15 @@ assertion in the bound checkers, so the simulation tests check it too.
      - the followed client's bursts continue its request at the next address
        of the current part (the entry at ``HEAD``, then ``BASE`` after the
        ring's end)
-     - bounded at depth 14
+     - one client of four followed, full 36-bit addresses, unbounded
+       (k-induction, depth 2)
    * - ``bus_ring.table``
      - every write of an entry comes from an operation on its ring; a commit
        without error moves ``TAIL`` or ``HEAD`` with wrap at ``SIZE`` and
        clears ``BUSY``; a commit with an error stops the ring and keeps both
        pointers; a lookup reserves only an enabled, idle, unstopped ring;
        register writes move a pointer only while the ring is disabled and
-       idle
+       idle; no commit in the table names an invalid ring
      - one table entry followed, unbounded (k-induction, depth 4)
    * - ``tables`` (ctab, mbox)
      - one grant at a time to a lane that asks, one answer per grant, the
@@ -688,29 +773,39 @@ assertion in the bound checkers, so the simulation tests check it too.
 
    * - ``corr_dump.periods``
      - for one channel of a lane, with turns of other channels between its
-       own, free code phase, rate and code length and epochs at least 1,056
-       samples apart: every dump closes exactly on its epoch sample, sums
-       exactly the samples since the previous epoch or the start, carries the
-       ended period's count, its epoch index and the first dump's PARTIAL
-       flag, and no epoch meets an open dump
+       own, STOP turns, time breaks at any cycle, free code phase, rate and
+       code length and epochs at least 1,056 samples apart: every dump closes
+       exactly on its epoch sample, sums exactly the samples since the
+       previous epoch or the start, carries the ended period's count, its
+       epoch index and the first dump's PARTIAL flag, and no epoch meets an
+       open dump. A STOP turn sends every dump whose epoch is before the stop
+       sample and no other, and no dump leaves the datapath after a time
+       break until the next turn.
      - the real lane datapath at full width, unbounded by induction (depth
-       26); STOP turns, time breaks and the NCO's wrap arithmetic left out,
-       sample counts modulo 4096
+       26). The sums' values are not modelled, because the sample and code
+       words are free, and neither is where the code NCO places an epoch.
+       Sample counts are compared modulo 4096. The lane tests check sums and
+       epoch positions against the models.
 
    * - ``corr_apply.once``
      - at every decision the lane applies a correction exactly when the rules
-       say (own run, not seen with this sequence number, due, not in a START
-       block), the late flag is set when it is late, the seen flag and
-       sequence number written back equal the rule, and a correction is
-       applied at most once per run while the table holds it
+       say (own run, not seen with this sequence number, due by the signed
+       32-bit test of the due block less the block, not in a START block),
+       the late flag is set when it is late, the seen flag and sequence
+       number written back equal the rule, and a correction is applied at
+       most once per run while the table holds it
      - ``cpg_corr_prep`` with 3 channels, the MAC program cut, lookups,
-       commands, table writes, halts and resets free, unbounded by induction
-       (depth 24)
+       commands, table writes, halts and turn timing free after a reset at
+       the start, unbounded by induction (depth 24)
    * - ``corr_apply.due``
-     - the same harness with the specification's due rule (the block less
-       the due block, as a signed 32-bit number, zero or negative)
-     - known failure at a difference of exactly 2^31 blocks (see the known
-       issues)
+     - the properties of ``once``, and a due correction is applied within
+       one block: at most one block ends while the followed entry is due, of
+       the channel's run and not applied, counted from its last write or the
+       channel's START (the entry written after the channel's lookup in its
+       due block). The same bound holds counted from the lane's last answer
+       instead of the table, which is the form of the unit checker's
+       ``corr_due_applied``.
+     - the same harness, unbounded by induction (depth 24)
 
 Mutants M013, M016 and M032 are proved equivalent with eqy by the proofs in
 ``dv/formal/mutants``, which build the mutated copy from the table row.
