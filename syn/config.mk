@@ -26,7 +26,6 @@ export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 # Units with macros get more room, so that the macros' halos and the channels
 # between them fit. A halo of 4 um keeps two pin edges that face each other
 # apart by the pins' own escape tracks.
-UTILIZATION_cpg_acqmf  = 50
 UTILIZATION_cpg_corr   = 45
 UTILIZATION_cpg_pred   = 30
 UTILIZATION_cpg_loop   = 35
@@ -35,14 +34,22 @@ HALO_cpg_loop          = 4 4
 
 export MACRO_PLACE_HALO ?= $(or $(HALO_$(DESIGN_NAME)),2 2)
 
-# The 64 tall RAM macros of the post-processor stand by hand in two rows, on
-# a die sized for the rows and their 20 um channels (macro_rows.tcl)
+# The RAM macros of the two acquisition units stand by hand in two rows, on
+# a die sized for the rows and their channels (macro_rows.tcl). The sample
+# buffer macros of cpg_acqmf have twice as many pins on an edge a fifth as
+# long, so their channels are wider.
 ifeq ($(DESIGN_NAME),cpg_acqpost)
 export DIE_AREA            = 0 0 1000 462
 export CORE_AREA           = 2 2 998 460
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_rows.tcl
 export CPG_ROW_MASTER      = fakeram7_2048x39
 export CPG_ROW_CHANNEL     = 20
+else ifeq ($(DESIGN_NAME),cpg_acqmf)
+export DIE_AREA            = 0 0 600 174
+export CORE_AREA           = 2 2 598 172
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_rows.tcl
+export CPG_ROW_MASTER      = fakeregfile_128x64
+export CPG_ROW_CHANNEL     = 24
 else
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 endif
