@@ -79,8 +79,9 @@ export POST_CTS_TCL           = $(SYN_DIR)/io_latency.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # Hold margin of the global route repair, in ps, for the parasitics of the
-# detailed route
-export HOLD_SLACK_MARGIN ?= 10
+# detailed route. The long clock branches of cpg_acqpost moved one hold path
+# by 20 ps in detailed routing, so that unit keeps 20 ps.
+export HOLD_SLACK_MARGIN ?= $(if $(filter cpg_acqpost,$(DESIGN_NAME)),20,10)
 
 # Fan-out limit before the placed design is repaired
 export PRE_RESIZE_TCL = $(SYN_DIR)/fanout.tcl
