@@ -8,6 +8,11 @@ PNR_CORES  ?= 3
 PNR_EXE    ?= /usr/local/bin/laypnr
 PNR_CONFIG  = $(abspath syn/config.mk)
 
+# Clock tree options of laypnr's own, by unit. The tree of cpg_acqpost spread
+# 405 ps without a limit, from macros in the middle row to flops at the far
+# ends of its rows, and one path lost its hold margin in detailed routing.
+PNR_CTS_ARGS_cpg_acqpost ?= -max_skew 60
+
 # One unit: $(call pnr_one,unit). Each call redoes every stage of the flow.
 define pnr_one
 mkdir -p $(PNR_OUT)/$(1); \
@@ -20,6 +25,7 @@ else \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
     OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(PNR_OUT)/$(1)) \
     DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(SYN_OUT)/units/$(1)/netlist.v) \
+    $(if $(PNR_CTS_ARGS_$(1)),CTS_ARGS="$(PNR_CTS_ARGS_$(1))") \
     finish > $(PNR_OUT)/$(1)/flow.log 2>&1; \
   echo $$? > $(PNR_OUT)/$(1)/status; \
   echo $$(( $$(date +%s) - start )) > $(PNR_OUT)/$(1)/seconds; \
