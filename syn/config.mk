@@ -22,8 +22,37 @@ export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 
-# Macros keep 2 um of halo, as the platform's power grid for macros does
-export MACRO_PLACE_HALO = 2 2
+# Floorplan of each unit
+# Units with macros get more room, so that the macros' halos and the channels
+# between them fit. A halo of 4 um keeps two pin edges that face each other
+# apart by the pins' own escape tracks.
+UTILIZATION_cpg_corr   = 45
+UTILIZATION_cpg_pred   = 30
+UTILIZATION_cpg_loop   = 35
+HALO_cpg_pred          = 4 4
+HALO_cpg_loop          = 4 4
+
+export MACRO_PLACE_HALO ?= $(or $(HALO_$(DESIGN_NAME)),2 2)
+
+# The RAM macros of the two acquisition units stand by hand in two rows, on
+# a die sized for the rows and their channels (macro_rows.tcl). The sample
+# buffer macros of cpg_acqmf have twice as many pins on an edge a fifth as
+# long, so their channels are wider.
+ifeq ($(DESIGN_NAME),cpg_acqpost)
+export DIE_AREA            = 0 0 1000 462
+export CORE_AREA           = 2 2 998 460
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_rows.tcl
+export CPG_ROW_MASTER      = fakeram7_2048x39
+export CPG_ROW_CHANNEL     = 20
+else ifeq ($(DESIGN_NAME),cpg_acqmf)
+export DIE_AREA            = 0 0 600 174
+export CORE_AREA           = 2 2 598 172
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_rows.tcl
+export CPG_ROW_MASTER      = fakeregfile_128x64
+export CPG_ROW_CHANNEL     = 24
+else
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
+endif
 
 # Each macro moved so that a via track passes just outside its pin edge
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_snap.tcl
@@ -36,26 +65,31 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY   ?= 0.60
 
-# Ports are timed against virtual clocks, which take the latency of the
-# unit's tree after clock tree synthesis. The timing repair of the clock tree
-# stage would run before that, so it is left to the global route stage.
+# Ports are timed against virtual clocks until the tree is built. After it
+# each port delay counts from the clock's arrival at a flop of the unit, at
+# every corner. The timing repair of the clock tree stage would run before
+# that, so it is left to the global route stage.
 export CPG_IO_CLOCKS          = 1
 export CPG_IO_LATENCY_NOW     = 1
 export POST_CTS_TCL           = $(SYN_DIR)/io_latency.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
-export PRE_GLOBAL_ROUTE_TCL   = $(SYN_DIR)/grt_hold.tcl
 
-# Hold margin of the global route repair at both corners, in ps, for the
-# parasitics of the detailed route
-export HOLD_SLACK_MARGIN ?= 10
+# Hold margin of the global route repair, in ps, for the parasitics of the
+# detailed route. The long clock branches of cpg_acqpost moved one hold path
+# by 20 ps in detailed routing, so that unit keeps 20 ps.
+export HOLD_SLACK_MARGIN ?= $(if $(filter cpg_acqpost,$(DESIGN_NAME)),20,10)
 
 # Fan-out limit before the placed design is repaired
 export PRE_RESIZE_TCL = $(SYN_DIR)/fanout.tcl
+
+# Bound on the spread of the Gray-coded FIFO pointers (one core period, ps)
+ifeq ($(DESIGN_NAME),cpg_fe)
+export GRAY_SKEW_MAX = 2780
+endif
 
 # Sign-off of both corners after the final report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
