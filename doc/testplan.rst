@@ -239,6 +239,8 @@ Every test runs in both builds on a fixed seed. The names below are the
        bit for bit on the macro path. ``ram_tiles`` tests 13 array sizes of
        the tiling at unit level (width and depth tiles, depths that are no
        power of two, the 4,096-bit flop limit, a read held across a write).
+       ``ram_tiles_copies`` does the same with copies of the read address
+       (40 rows on 8 copies, 4 rows on 3 copies, and the flop path).
    * - ``top_stats_track``
      - Statistics while channel 0 tracks, with a FIFO overflow inside one
        window.
@@ -517,6 +519,11 @@ search). ``acq_drift_l5`` feeds ``cpg_acqpost`` alone with the model's
 partial sums for 64 blocks of N = 8 with a bin at 400 Hz, a drift of four
 hypotheses. ``make acq-sweep`` (48 points on the bit-exact model) and
 ``make acq-drift-long`` (L1, N = 128, M = 64, 30 Hz/s) run outside CI.
+
+The matched filter keeps the read address of the sample buffers in several
+registers, one per group of macro rows, and the bound checker asserts in
+every cycle after reset that all of them are equal. A copy that was made to
+count by two fails ``acq_l1_basic`` on that assertion.
 
 Code bias near zero Doppler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -81,6 +81,10 @@
 `define CPG_APS_W 16
 `define CPG_AHYP_W 9
 
+// Read address copies of the L5 sample buffer, whose 40 macro rows then come
+// in groups of five. The L1 buffer (4 rows) has one copy.
+`define CPG_AMF_L5_ADDR_COPIES 8
+
 // band constants
 `define CPG_AL1_MS_SAMPLES 20460
 `define CPG_AL5_MS_SAMPLES 40920

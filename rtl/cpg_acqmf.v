@@ -92,6 +92,9 @@ module cpg_acqmf #(
   localparam NUM_CH = L5_EN ? (`CPG_NUM_L1_CH + `CPG_NUM_L5_CH) : `CPG_NUM_L1_CH;
   localparam DW = `CPG_REG_DATA_W;
   localparam SW = `CPG_SEARCH_STATUS_W;
+  // Sample read address copies, those of slot 0 first
+  localparam SAMP_COPIES0 = L5_EN ? `CPG_AMF_L5_ADDR_COPIES : 1;
+  localparam SAMP_COPIES = SAMP_COPIES0 + 1;
 
   // ---------------------------------------------------------------------------
   // registers
@@ -290,30 +293,33 @@ module cpg_acqmf #(
   // ---------------------------------------------------------------------------
   // slots
   // ---------------------------------------------------------------------------
-  wire [  1:0] mf_flush;
-  wire [  1:0] mf_busy;
-  wire [  1:0] ms_ready;
-  wire [  1:0] search_l5;
-  wire [  7:0] search_mf_shift;
-  wire [  1:0] samp_rd_en;
-  wire [ 14:0] samp_rd_addr;
-  wire [ 31:0] samp_rd_data;
-  wire [  1:0] rep_rd_en;
-  wire [ 19:0] rep_rd_addr;
+  wire [1:0] mf_flush;
+  wire [1:0] mf_busy;
+  wire [1:0] ms_ready;
+  wire [1:0] search_l5;
+  wire [7:0] search_mf_shift;
+  wire [1:0] samp_rd_en;
+  wire [SAMP_COPIES*15-1:0] samp_rd_addr;
+  wire [31:0] samp_rd_data;
+  wire [1:0] rep_rd_en;
+  wire [19:0] rep_rd_addr;
   wire [127:0] rep_rd_data;
 
   genvar s;
   generate
     for (s = 0; s < 2; s = s + 1) begin : g_slot
       localparam TW = `CPG_TARGET_W;
+      localparam COPIES = (s == 0) ? SAMP_COPIES0 : 1;
+      localparam FIRST_COPY = (s == 0) ? 0 : SAMP_COPIES0;
       wire [DW-1:0] cfg = config_reg[s];
       wire [DW-1:0] chip_word = code_chip_reg[s];
       wire [DW-1:0] sec_word = code_sec_reg[s];
 
       cpg_acqmf_slot #(
-          .SLOT   (s),
-          .L5_SLOT((L5_EN != 0) && (s == 0)),
-          .NUM_CH (NUM_CH)
+          .SLOT       (s),
+          .L5_SLOT    ((L5_EN != 0) && (s == 0)),
+          .NUM_CH     (NUM_CH),
+          .SAMP_COPIES(COPIES)
       ) u_slot (
           .clk               (clk),
           .rst_n             (rst_n),
@@ -391,7 +397,7 @@ module cpg_acqmf #(
           .search_l5         (search_l5[s]),
           .search_mf_shift   (search_mf_shift[s*4+:4]),
           .samp_rd_en        (samp_rd_en[s]),
-          .samp_rd_addr      (samp_rd_addr),
+          .samp_rd_addr      (samp_rd_addr[FIRST_COPY*15+:COPIES*15]),
           .samp_rd_data      (samp_rd_data[s*16+:16]),
           .rep_rd_en         (rep_rd_en[s]),
           .rep_rd_addr       (rep_rd_addr[s*10+:10]),
@@ -416,7 +422,9 @@ module cpg_acqmf #(
   // ---------------------------------------------------------------------------
   // matched filter
   // ---------------------------------------------------------------------------
-  cpg_acqmf_filter u_filter (
+  cpg_acqmf_filter #(
+      .SAMP_COPIES(SAMP_COPIES)
+  ) u_filter (
       .clk         (clk),
       .rst_n       (rst_n),
       .search_start(post_start),

@@ -7,10 +7,14 @@
 // read into staging registers while the current pass runs, so passes follow
 // each other without a gap. At the end of a pass the 32 sums are captured and
 // leave one per cycle, scaled and saturated, as partial sums for acqpost.
+// The sample read address is kept in SAMP_COPIES equal counters, so that each
+// drives only a few macro rows of the sample buffers.
 `include "cpg_defs.vh"
 `include "cpg_acq_defs.vh"
 
-module cpg_acqmf_filter (
+module cpg_acqmf_filter #(
+    parameter SAMP_COPIES = 1
+) (
     input clk,
     input rst_n,
 
@@ -25,9 +29,9 @@ module cpg_acqmf_filter (
     input  [1:0] ps_free,
 
     // sample buffers, one pair per read, data one cycle later
-    output [ 1:0] samp_rd_en,
-    output [14:0] samp_rd_addr,
-    input  [31:0] samp_rd_data,
+    output [               1:0] samp_rd_en,
+    output [SAMP_COPIES*15-1:0] samp_rd_addr,
+    input  [              31:0] samp_rd_data,
 
     // replica rings, 64 values per word, data one cycle later
     output [  1:0] rep_rd_en,
@@ -79,7 +83,6 @@ module cpg_acqmf_filter (
   reg [3:0] cur_pass_reg;
   reg [13:0] cur_count_reg;
   reg [13:0] cur_last_reg;
-  reg [14:0] cur_base_reg;
   reg cur_ms_last_reg;
 
   wire [13:0] pairs_l5 = `CPG_AL5_MS_PAIRS;
@@ -191,8 +194,6 @@ module cpg_acqmf_filter (
       cur_pass_reg <= next_pass_reg;
       cur_count_reg <= 14'd0;
       cur_last_reg <= (search_l5[next_slot_reg] ? pairs_l5 : pairs_l1) - 1'b1;
-      cur_base_reg    <= next_bank_reg ? {1'b0, search_l5[next_slot_reg] ? pairs_l5 :
-          pairs_l1} : 15'd0;
       cur_ms_last_reg <= next_last_reg;
     end else if (cur_end) begin
       cur_valid_reg <= 1'b0;
@@ -201,10 +202,34 @@ module cpg_acqmf_filter (
     end
   end
 
-  wire [14:0] samp_address = cur_base_reg + {1'b0, cur_count_reg};
+  // Sample read address, the bank base of the pass plus cur_count_reg. Each
+  // copy counts on its own, so that it can sit by the macro rows it drives.
+  // The reset only makes the copies start equal.
+  wire [14:0] samp_base = next_bank_reg ? {1'b0, search_l5[next_slot_reg] ? pairs_l5 : pairs_l1} :
+      15'd0;
+  wire samp_step = cur_valid_reg && !cur_end;
 
-  assign samp_rd_en   = {cur_valid_reg && cur_slot_reg, cur_valid_reg && !cur_slot_reg};
-  assign samp_rd_addr = samp_address;
+  genvar c;
+  generate
+    for (c = 0; c < SAMP_COPIES; c = c + 1) begin : g_samp_addr
+      // Kept, because synthesis joins registers that are equal from reset on
+      (* keep *) reg [14:0] samp_addr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          samp_addr_reg <= 15'd0;
+        end else if (start_cur) begin
+          samp_addr_reg <= samp_base;
+        end else if (samp_step) begin
+          samp_addr_reg <= samp_addr_reg + 1'b1;
+        end
+      end
+
+      assign samp_rd_addr[c*15+:15] = samp_addr_reg;
+    end
+  endgenerate
+
+  assign samp_rd_en = {cur_valid_reg && cur_slot_reg, cur_valid_reg && !cur_slot_reg};
 
   // stage R and stage L
   reg r_valid_reg;

@@ -10,7 +10,8 @@
 `include "cpg_acq_defs.vh"
 
 module cpg_acqmf_front #(
-    parameter L5_SLOT = 0
+    parameter L5_SLOT     = 0,
+    parameter SAMP_COPIES = 1
 ) (
     input clk,
     input rst_n,
@@ -48,14 +49,14 @@ module cpg_acqmf_front #(
     output all_taken,
 
     // matched filter
-    output        ms_ready,
-    input         ms_done,
-    input         samp_rd_en,
-    input  [14:0] samp_rd_addr,
-    output [15:0] samp_rd_data,
-    input         rep_rd_en,
-    input  [ 9:0] rep_rd_addr,
-    output [63:0] rep_rd_data
+    output                      ms_ready,
+    input                       ms_done,
+    input                       samp_rd_en,
+    input  [SAMP_COPIES*15-1:0] samp_rd_addr,
+    output [              15:0] samp_rd_data,
+    input                       rep_rd_en,
+    input  [               9:0] rep_rd_addr,
+    output [              63:0] rep_rd_data
 );
 
   localparam SAMP_DEPTH = L5_SLOT ? 2 * `CPG_AL5_MS_PAIRS : 2 * `CPG_AL1_MS_PAIRS;
@@ -236,18 +237,27 @@ module cpg_acqmf_front #(
   end
 
   wire [15:0] samp_rd_data_raw;
+  wire [SAMP_COPIES*SAMP_AW-1:0] samp_rd_words;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < SAMP_COPIES; copy = copy + 1) begin : g_samp_copy
+      assign samp_rd_words[copy*SAMP_AW+:SAMP_AW] = samp_rd_addr[copy*15+:SAMP_AW];
+    end
+  endgenerate
 
   cpg_ram_1r1w #(
-      .WIDTH (16),
-      .DEPTH (SAMP_DEPTH),
-      .ADDR_W(SAMP_AW)
+      .WIDTH    (16),
+      .DEPTH    (SAMP_DEPTH),
+      .ADDR_W   (SAMP_AW),
+      .RD_COPIES(SAMP_COPIES)
   ) u_samples (
       .clk    (clk),
       .wr_en  (samp_we_reg),
       .wr_addr(samp_wa_reg),
       .wr_data(samp_wd_reg),
       .rd_en  (samp_rd_en),
-      .rd_addr(samp_rd_addr[SAMP_AW-1:0]),
+      .rd_addr(samp_rd_words),
       .rd_data(samp_rd_data_raw)
   );
 

@@ -12,9 +12,10 @@
 `include "cpg_acq_defs.vh"
 
 module cpg_acqmf_slot #(
-    parameter SLOT    = 0,
-    parameter L5_SLOT = 0,
-    parameter NUM_CH  = 24
+    parameter SLOT        = 0,
+    parameter L5_SLOT     = 0,
+    parameter NUM_CH      = 24,
+    parameter SAMP_COPIES = 1
 ) (
     input clk,
     input rst_n,
@@ -99,18 +100,18 @@ module cpg_acqmf_slot #(
     input                        dma_done_error,
 
     // matched filter
-    output        ms_ready,
-    input         ms_done,
-    output        mf_flush,
-    input         mf_busy,
-    output        search_l5,
-    output [ 3:0] search_mf_shift,
-    input         samp_rd_en,
-    input  [14:0] samp_rd_addr,
-    output [15:0] samp_rd_data,
-    input         rep_rd_en,
-    input  [ 9:0] rep_rd_addr,
-    output [63:0] rep_rd_data,
+    output                      ms_ready,
+    input                       ms_done,
+    output                      mf_flush,
+    input                       mf_busy,
+    output                      search_l5,
+    output [               3:0] search_mf_shift,
+    input                       samp_rd_en,
+    input  [SAMP_COPIES*15-1:0] samp_rd_addr,
+    output [              15:0] samp_rd_data,
+    input                       rep_rd_en,
+    input  [               9:0] rep_rd_addr,
+    output [              63:0] rep_rd_data,
 
     // post-processing
     output                            post_start,
@@ -537,7 +538,8 @@ module cpg_acqmf_slot #(
   wire all_taken;
 
   cpg_acqmf_front #(
-      .L5_SLOT(L5_SLOT)
+      .L5_SLOT    (L5_SLOT),
+      .SAMP_COPIES(SAMP_COPIES)
   ) u_front (
       .clk          (clk),
       .rst_n        (rst_n),

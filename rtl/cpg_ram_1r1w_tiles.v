@@ -4,18 +4,21 @@
 // and packing are picked by the same cost as the one-port tiles. Rows of
 // macros split the depth and columns split the width. A read and a write of
 // one address in one cycle return the old word, as the flop array does.
+// With RD_COPIES copies of the read address, macro row r is read with copy
+// r * RD_COPIES / ROWS, so each copy drives its own group of adjacent rows.
 module cpg_ram_1r1w_tiles #(
-    parameter WIDTH  = 32,
-    parameter DEPTH  = 256,
-    parameter ADDR_W = 8
+    parameter WIDTH     = 32,
+    parameter DEPTH     = 256,
+    parameter ADDR_W    = 8,
+    parameter RD_COPIES = 1
 ) (
-    input               clk,
-    input               wr_en,
-    input  [ADDR_W-1:0] wr_addr,
-    input  [ WIDTH-1:0] wr_data,
-    input               rd_en,
-    input  [ADDR_W-1:0] rd_addr,
-    output [ WIDTH-1:0] rd_data
+    input                         clk,
+    input                         wr_en,
+    input  [          ADDR_W-1:0] wr_addr,
+    input  [           WIDTH-1:0] wr_data,
+    input                         rd_en,
+    input  [RD_COPIES*ADDR_W-1:0] rd_addr,
+    output [           WIDTH-1:0] rd_data
 );
 
   // Macro table
@@ -71,11 +74,10 @@ module cpg_ram_1r1w_tiles #(
   localparam ROW_SLOTS = 1 << (WORD_AW - LOW_W);
 
   wire [WORD_AW-1:0] wr_word;
-  wire [WORD_AW-1:0] rd_word;
+  wire [RD_COPIES*WORD_AW-1:0] rd_words;
   wire [LINE_W-1:0] line_wdata;
   wire [LINE_W-1:0] line_mask;
   wire [MACRO_AW-1:0] wr_macro_addr;
-  wire [MACRO_AW-1:0] rd_macro_addr;
   wire [WORD_AW-LOW_W-1:0] wr_row;
   wire [WORD_AW-LOW_W-1:0] rd_row;
   reg [WORD_AW-LOW_W-1:0] rd_row_reg;
@@ -83,20 +85,30 @@ module cpg_ram_1r1w_tiles #(
   reg [ROW_SLOTS*LINE_W-1:0] slot_rdata;
   wire [LINE_W-1:0] line_rdata;
 
+  genvar copy;
   generate
     if (WORD_AW > ADDR_W) begin : g_addr_pad
       assign wr_word = {{(WORD_AW - ADDR_W) {1'b0}}, wr_addr};
-      assign rd_word = {{(WORD_AW - ADDR_W) {1'b0}}, rd_addr};
+      for (copy = 0; copy < RD_COPIES; copy = copy + 1) begin : g_copy
+        assign rd_words[copy*WORD_AW+:WORD_AW] = {
+          {(WORD_AW - ADDR_W) {1'b0}}, rd_addr[copy*ADDR_W+:ADDR_W]
+        };
+      end
     end else begin : g_addr
-      assign wr_word = wr_addr;
-      assign rd_word = rd_addr;
+      assign wr_word  = wr_addr;
+      assign rd_words = rd_addr;
     end
   endgenerate
 
+  // Copy 0 also gives the row and lane of the last read
   assign wr_macro_addr = wr_word[LOW_W-1:LANE_W];
-  assign rd_macro_addr = rd_word[LOW_W-1:LANE_W];
   assign wr_row = wr_word[WORD_AW-1:LOW_W];
-  assign rd_row = rd_word[WORD_AW-1:LOW_W];
+  assign rd_row = rd_words[WORD_AW-1:LOW_W];
+
+  // The lane bits of the other copies and any copy without a row are left over
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_copies = ^rd_words;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Row of the last read
   always @(posedge clk) begin
@@ -114,7 +126,7 @@ module cpg_ram_1r1w_tiles #(
 
       always @(posedge clk) begin
         if (rd_en) begin
-          rd_lane_reg <= rd_word[LANE_W-1:0];
+          rd_lane_reg <= rd_words[LANE_W-1:0];
         end
       end
 
@@ -141,8 +153,11 @@ module cpg_ram_1r1w_tiles #(
   genvar col_index;
   generate
     for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
-      wire              row_wr_en = wr_en && (wr_row == row_index);
-      wire              row_rd_en = rd_en && (rd_row == row_index);
+      localparam COPY = row_index * RD_COPIES / ROWS;
+      wire [WORD_AW-LOW_W-1:0] row_rd_row = rd_words[COPY*WORD_AW+LOW_W+:WORD_AW-LOW_W];
+      wire [MACRO_AW-1:0] row_rd_addr = rd_words[COPY*WORD_AW+LANE_W+:MACRO_AW];
+      wire row_wr_en = wr_en && (wr_row == row_index);
+      wire row_rd_en = rd_en && (row_rd_row == row_index);
       wire [LINE_W-1:0] row_mask;
 
       // A lane mask of its own per row, because one mask net shared by
@@ -165,7 +180,7 @@ module cpg_ram_1r1w_tiles #(
             .wr_data(line_wdata[col_index*MACRO_W+:MACRO_W]),
             .wr_mask(row_mask[col_index*MACRO_W+:MACRO_W]),
             .rd_en  (row_rd_en),
-            .rd_addr(rd_macro_addr),
+            .rd_addr(row_rd_addr),
             .rd_data(macro_rdata[(row_index*COLS+col_index)*MACRO_W+:MACRO_W])
         );
       end

@@ -1,5 +1,10 @@
 // Assertions on the acquisition block's ports and internal handshakes
-module cpg_acq_chk (
+`include "cpg_acq_defs.vh"
+
+module cpg_acq_chk #(
+    parameter L5_EN       = 0,
+    parameter SAMP_COPIES = (L5_EN != 0) ? `CPG_AMF_L5_ADDR_COPIES + 1 : 2
+) (
     input clk,
     input rst_n,
 
@@ -32,7 +37,9 @@ module cpg_acq_chk (
     input [13:0] wr_req_beats,
     input        wr_data_valid,
     input        wr_data_ready,
-    input        wr_done_valid
+    input        wr_done_valid,
+
+    input [SAMP_COPIES*15-1:0] samp_rd_addr
 );
 
   // lookup requests are held until taken
@@ -122,9 +129,21 @@ module cpg_acq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wr_done_valid |-> !wr_data_valid)
   else $error("write beat after the record was done");
 
+  // every copy of the sample read address holds the same value
+  genvar copy;
+  generate
+    for (copy = 1; copy < SAMP_COPIES; copy = copy + 1) begin : g_samp_copy
+      assert property (@(posedge clk) disable iff (!rst_n)
+          samp_rd_addr[copy*15+:15] == samp_rd_addr[14:0])
+      else $error("sample read address copy %0d differs from copy 0", copy);
+    end
+  endgenerate
+
 endmodule
 
-bind cpg_acq cpg_acq_chk u_acq_chk (
+bind cpg_acq cpg_acq_chk #(
+    .L5_EN(L5_EN)
+) u_acq_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .mf_reg_req_valid  (mf_reg_req_valid),
@@ -152,5 +171,6 @@ bind cpg_acq cpg_acq_chk u_acq_chk (
     .wr_req_beats      (wr_req_beats),
     .wr_data_valid     (wr_data_valid),
     .wr_data_ready     (wr_data_ready),
-    .wr_done_valid     (wr_done_valid)
+    .wr_done_valid     (wr_done_valid),
+    .samp_rd_addr      (u_mf.samp_rd_addr)
 );

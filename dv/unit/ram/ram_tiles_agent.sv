@@ -3,7 +3,8 @@ module ram_tiles_agent #(
     parameter WIDTH     = 8,
     parameter DEPTH     = 16,
     parameter ADDR_W    = 4,
-    parameter TWO_PORTS = 0
+    parameter TWO_PORTS = 0,
+    parameter RD_COPIES = 1
 ) (
     input          clk,
     input  integer busy_pct,
@@ -35,16 +36,17 @@ module ram_tiles_agent #(
   generate
     if (TWO_PORTS) begin : g_two_ports
       cpg_ram_1r1w #(
-          .WIDTH (WIDTH),
-          .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .WIDTH    (WIDTH),
+          .DEPTH    (DEPTH),
+          .ADDR_W   (ADDR_W),
+          .RD_COPIES(RD_COPIES)
       ) u_dut (
           .clk    (clk),
           .wr_en  (wr_en),
           .wr_addr(wr_addr),
           .wr_data(wr_data),
           .rd_en  (rd_en),
-          .rd_addr(rd_addr),
+          .rd_addr({RD_COPIES{rd_addr}}),
           .rd_data(rd_data)
       );
     end else begin : g_one_port
