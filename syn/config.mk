@@ -50,6 +50,10 @@ export CORE_AREA           = 2 2 598 172
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_rows.tcl
 export CPG_ROW_MASTER      = fakeregfile_128x64
 export CPG_ROW_CHANNEL     = 24
+# The bottom row takes the eight L5 replica macros and the first 20 L5 sample
+# rows, so that every group of five sample rows that shares a copy of the
+# read address stands in one row
+export CPG_ROW_BOTTOM      = 28
 else
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 endif

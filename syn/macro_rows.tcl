@@ -41,26 +41,29 @@ proc cpg_macro_rows {} {
   set tall [lsort -dictionary -index 0 $tall]
   set others [lsort -dictionary -index 0 $others]
 
-  # Edge rows, the first half at the bottom
-  set half [expr {([llength $tall] + 1) / 2}]
+  # Edge rows, the first half at the bottom unless CPG_ROW_BOTTOM gives the count
+  set bottom [expr {([llength $tall] + 1) / 2}]
+  if {[info exists ::env(CPG_ROW_BOTTOM)]} {
+    set bottom $::env(CPG_ROW_BOTTOM)
+  }
   set index 0
   foreach entry $tall {
     set inst [lindex $entry 1]
     set width [expr {[[$inst getMaster] getWidth] / double($dbu)}]
     set height [expr {[[$inst getMaster] getHeight] / double($dbu)}]
-    set slot [expr {$index % $half}]
+    set slot [expr {$index < $bottom ? $index : $index - $bottom}]
     set pair [expr {$slot / 2}]
     set x [expr {$x_min + $channel + $pair * (2 * $width + $gap + $channel)}]
     if {$slot % 2} {
       set x [expr {$x + $width + $gap}]
-      set orient [expr {$index < $half ? "MY" : "R180"}]
+      set orient [expr {$index < $bottom ? "MY" : "R180"}]
     } else {
-      set orient [expr {$index < $half ? "R0" : "MX"}]
+      set orient [expr {$index < $bottom ? "R0" : "MX"}]
     }
     if {$x + $width > $x_max} {
       error "cpg_macro_rows: [$inst getName] does not fit into the row"
     }
-    set y [expr {$index < $half ? $y_min : $y_max - $height}]
+    set y [expr {$index < $bottom ? $y_min : $y_max - $height}]
     cpg_place_macro $inst $x $y $orient
     incr index
   }
