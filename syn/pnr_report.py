@@ -7,6 +7,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+LIMITS = (("max_slew", "slew"), ("max_capacitance", "cap"), ("max_fanout", "fanout"))
 NUMBER = r"(-?[0-9.]+(?:e[-+]?[0-9]+)?)"
 
 
@@ -68,6 +69,17 @@ def unit_line(out, unit, gray):
             fields["%s_%s" % (corner, name)] = value
             if float(value) < 0:
                 failures.append("%s %s %s" % (corner, name, value))
+    for corner in CORNERS:
+        for check, short in LIMITS:
+            pattern = r"^limit %s %s violations ([0-9]+) worst_slack %s limit %s value %s pin (\S+)$" % (
+                corner, check, NUMBER, NUMBER, NUMBER)
+            count, slack, limit, value, pin = figure(pattern, signoff, signoff_path)
+            fields["%s_%s" % (corner, short)] = "%s/%s" % (value, limit)
+            fields["%s_%s_slack" % (corner, short)] = slack
+            fields["%s_%s_violations" % (corner, short)] = int(count)
+            if int(count) or float(slack) < 0:
+                failures.append("%s %s: %s violations, worst %s against %s at %s" %
+                                (corner, check, count, value, limit, pin))
     if int(macros) > 0:
         for corner in CORNERS:
             checks = int(figure(r"^macro_hold_checks %s ([0-9]+)$" % corner, signoff, signoff_path))
@@ -86,7 +98,7 @@ def unit_line(out, unit, gray):
         failures.append("%d nets unrouted" % unrouted)
 
     # Anything else in the report is a finding of the port delay check
-    known = re.compile(r"^(corner |virtual_clocks |port_reference |cells |macro_hold_checks |unrouted_nets |gray_skew|"
+    known = re.compile(r"^(corner |limit |virtual_clocks |port_reference |cells |macro_hold_checks |unrouted_nets |gray_skew|"
                        r"clock_skew |hold_buffers |\s*$)")
     findings = [line for line in signoff.splitlines() if not known.match(line)]
     fields["port_findings"] = len(findings)
@@ -134,7 +146,8 @@ def stopped_fields(out, unit):
 TABLE = (("Unit", "unit"), ("Result", "result"), ("Cells", "cells"), ("Macros", "macros"),
          ("Area um2", "area_um2"), ("Setup WC", "WC_setup"), ("Hold WC", "WC_hold"),
          ("Setup BC", "BC_setup"), ("Hold BC", "BC_hold"), ("DRC", "drc"), ("Skew ps", "skew_ps"),
-         ("Hold buffers", "hold"), ("Minutes", "minutes"))
+         ("Slew ps", "slew"), ("Cap fF", "cap"), ("Fanout", "fanout"), ("Hold buffers", "hold"),
+         ("Minutes", "minutes"))
 
 
 def table_row(fields, failures):
@@ -144,6 +157,10 @@ def table_row(fields, failures):
         for check in ("setup", "hold"):
             row["%s_%s" % (corner, check)] = "%s / %s" % (fields["%s_%s_wns" % (corner, check)],
                                                           fields["%s_%s_tns" % (corner, check)])
+    for _, short in LIMITS:
+        corner = min(CORNERS, key=lambda name: float(fields["%s_%s_slack" % (name, short)]))
+        violations = max(fields["%s_%s_violations" % (name, short)] for name in CORNERS)
+        row[short] = "%s %s (%d)" % (fields["%s_%s" % (corner, short)], corner, violations)
     row["hold"] = "%d (%s)" % (fields["hold_buffers"], fields["hold_share"])
     return [str(row[key]) for _, key in TABLE]
 

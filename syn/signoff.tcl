@@ -16,6 +16,59 @@ foreach corner $::env(CORNERS) {
     [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]]
 }
 
+# Slew, capacitance and fan-out limits of each corner
+# The library gives no fan-out limit, so the sign-off checks the one that the
+# placement repair was given. Each check writes its count of violations and
+# its worst pin, or "none" where no pin has that limit, which fails the unit.
+source [file join [file dirname [info script]] fanout.tcl]
+
+proc cpg_limit_rows {file} {
+  set channel [open $file r]
+  set text [read $channel]
+  close $channel
+  set rows {}
+  set violated 0
+  set number {-?[0-9.]+(?:e[-+]?[0-9]+)?}
+  foreach line [split $text "\n"] {
+    if {[string first "(VIOLATED)" $line] >= 0} {
+      incr violated
+    }
+    if {[regexp "^(\\S+)\\s+($number)\\s+($number)\\s+($number) \\((VIOLATED|MET)\\)\\s*\$" \
+        $line -> pin limit value slack state]} {
+      lappend rows [list $pin $limit $value $slack $state]
+    }
+  }
+  return [list $rows $violated]
+}
+
+proc cpg_limit_check {channel corner check} {
+  set file [file join $::env(OBJECTS_DIR) signoff_${check}_${corner}.rpt]
+
+  report_check_types -$check -scenes $corner -violators -no_line_splits -digits 2 > $file
+  lassign [cpg_limit_rows $file] violators violated
+  set count [llength $violators]
+  if {$count != $violated} {
+    puts $channel "limit $corner $check unparsed $violated lines of $file"
+    return
+  }
+
+  report_check_types -$check -scenes $corner -max_count 1 -no_line_splits -digits 2 > $file
+  lassign [cpg_limit_rows $file] worst
+  if {[llength $worst] == 0} {
+    puts $channel "limit $corner $check none"
+    return
+  }
+  lassign [lindex $worst 0] pin limit value slack
+  puts $channel [format "limit %s %s violations %d worst_slack %s limit %s value %s pin %s" \
+    $corner $check $count $slack $limit $value $pin]
+}
+
+foreach corner $::env(CORNERS) {
+  foreach check {max_slew max_capacitance max_fanout} {
+    cpg_limit_check $channel $corner $check
+  }
+}
+
 # Cells, macros and their area, without taps and fill
 set block [ord::get_db_block]
 set cells 0
