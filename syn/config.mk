@@ -54,6 +54,11 @@ export CPG_ROW_CHANNEL     = 24
 # rows, so that every group of five sample rows that shares a copy of the
 # read address stands in one row
 export CPG_ROW_BOTTOM      = 28
+# The fan-out limit of the placement repair also holds for the clock tree and
+# the repairs on the global routes, which do not read it from the written
+# constraints. Without it the leaves of the tree drove up to 45 clock pins.
+export PRE_CTS_TCL          = $(SYN_DIR)/fanout.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/fanout.tcl
 else
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 endif
