@@ -304,6 +304,32 @@ task automatic test_abort();
   if (irq_count[11] != 0) fail("SEARCH_ERROR for an abort");
 endtask
 
+// the same search on both slots from one stream
+task automatic test_pair();
+  cs[1] = cs[0];
+  ex[1] = ex[0];
+  case_path[1] = case_path[0];
+  make_codes(1);
+  case_on[1] = 1'b1;
+  // two L1 searches share the matched filter, so the stream comes at half speed
+  cs[0]["feed_gap"] = 2;
+  configure(0, get(0, "start_block"));
+  configure(1, get(1, "start_block"));
+  start_search(0);
+  start_search(1);
+  stream_run[0] = 1'b1;
+  fork
+    drive_stream(0);
+  join_none
+  wait_idle(0);
+  wait_idle(1);
+  stream_run[0] = 1'b0;
+  check_record(0);
+  check_record(1);
+  if (records.size() != 2) fail($sformatf("%0d records for two searches", records.size()));
+  if (irq_count[10] != 2) fail($sformatf("%0d SEARCH_DONE interrupts", irq_count[10]));
+endtask
+
 task automatic test_gap();
   int index;
   logic [31:0] status;
@@ -487,6 +513,7 @@ initial begin
     "case": test_case();
     "late": test_late();
     "abort": test_abort();
+    "pair": test_pair();
     "gap": test_gap();
     "saturate": test_saturate();
     "evict": test_evict();

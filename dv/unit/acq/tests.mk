@@ -52,6 +52,15 @@ $(eval $(call acq_test,acq_gap,tb_acq,+test=gap +case0=$(ACQ_CASES)/acq_l1_basic
 $(eval $(call acq_test,acq_break,tb_acq,+test=break +case0=$(ACQ_CASES)/acq_l1_basic.case,15,300,))
 $(eval $(call acq_test,acq_underrun,tb_acq,+test=underrun +case0=$(ACQ_CASES)/acq_l1_long.case,16,600,))
 
+# RAM macro path: both slots' sample buffers and all four correlation buffers
+# read on the tiled macros, an L5 search filling all 40 rows of slot 0's sample
+# buffer. The macro counts are those of cpg_acqmf and cpg_acqpost in each build.
+ACQ_MACRO_FILES := dv/unit/acq/files_macros.f
+$(eval $(call acq_test,acq_l1_pair_macros,tb_acq,+test=pair +case0=$(ACQ_CASES)/acq_mix_l1.case +macro_models=83,37,600,))
+$(eval $(call acq_test,acq_mf_load_macros,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_mix_l5.case +case1=$(ACQ_CASES)/acq_mix_l1.case +macro_models=126,38,900,))
+acq_l1_pair_macros_FILES := $(ACQ_MACRO_FILES)
+acq_mf_load_macros_FILES := $(ACQ_MACRO_FILES)
+
 # the same testbench under Verilator, for coverage
 $(eval $(call acq_test,acq_l1_basic_verilator,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_basic.case,14,600,verilator))
 $(eval $(call acq_test,acq_late_verilator,tb_acq,+test=late +case0=$(ACQ_CASES)/acq_l1_basic.case,19,600,verilator))
