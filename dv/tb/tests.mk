@@ -470,6 +470,14 @@ top_track_one_macros_l1l5_TOP := tb_top
 top_track_one_macros_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +end_count=150000 +max_cycles=4000000 +macro_models=197
 top_track_one_macros_l1l5_SEED := 22
 
+# An L5 search on slot 0 and an L1 search on slot 1 on the macro path, both
+# records and maps checked against the model
+TESTS += top_search_pair_macros_l1l5
+top_search_pair_macros_l1l5_FILES := dv/tb/files_macros_l1l5.f
+top_search_pair_macros_l1l5_TOP := tb_top
+top_search_pair_macros_l1l5_ARGS := +test=search_pair +reset_sync_edges=2 +max_cycles=6000000 +macro_models=197
+top_search_pair_macros_l1l5_SEED := 54
+
 # Both builds from unknown register values: every control output known after reset
 TESTS += top_reset_x_l1
 top_reset_x_l1_FILES := dv/tb/files_reset_x_l1.f
