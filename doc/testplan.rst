@@ -337,6 +337,13 @@ builds the handed-over state from the record's seed words.
        L5 record numbered 0 and the L1 record 1 because the L5 search ends
        1 ms earlier; each slot's ``STATUS``, ``LAST`` and ``FLOOR``;
        ``RESULT_NEXT`` at 2; the map flag in both records.
+   * - ``top_search_pair_macros_l1l5``
+     - ``top_search_pair_l1l5`` with every array above 4,096 bits tiled from
+       the macro models. The L5 search fills all 40 macro rows of slot 0's
+       sample buffer, and the two searches read both slots' sample buffers
+       and all four correlation buffers.
+     - As ``top_search_pair_l1l5``, with the build's 197 macro models counted
+       at start.
    * - ``top_handover_gap``
      - A search on slot 0, then 20 ms with no channel running, then a HANDOVER
        of peak 0 to channel 0 (L1 build) or channel 24 (L1/L5 build, L5
@@ -517,6 +524,21 @@ search). ``acq_drift_l5`` feeds ``cpg_acqpost`` alone with the model's
 partial sums for 64 blocks of N = 8 with a bin at 400 Hz, a drift of four
 hypotheses. ``make acq-sweep`` (48 points on the bit-exact model) and
 ``make acq-drift-long`` (L1, N = 128, M = 64, 30 Hz/s) run outside CI.
+
+The other acquisition tests run on the flop path of the RAM wrappers, so two
+are also built on the macro path (``dv/unit/acq/files_macros.f``, which
+defines ``CPG_RAM_MACROS`` and adds the macro models). A slot's sample buffer
+is tiled into rows of macros, 40 for slot 0 of the L1/L5 build and 4 for an L1
+slot, and each correlation buffer into four rows. Logic that serves one group
+of rows can fail in a way that corrupts only the samples or cells stored
+there, which no flop-path test can see. ``acq_mf_load_macros`` runs the cases
+of ``acq_mf_load`` (an L5 search on slot 0 and an L1 search with its map on
+slot 1, N = 8, M = 1), and ``acq_l1_pair_macros`` runs one L1 case with its
+map on both slots of the L1 build from one stream. Each search covers all 512
+hypotheses over 8 ms, four times the two milliseconds the sample buffer holds.
+Both tests compare every record with the bit-exact model exactly as the
+flop-path tests do, check the unit's macro count (126 and 83), and fail when
+any macro of the unit was never read.
 
 Code bias near zero Doppler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
