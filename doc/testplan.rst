@@ -340,7 +340,7 @@ builds the handed-over state from the record's seed words.
    * - ``top_search_pair_macros_l1l5``
      - ``top_search_pair_l1l5`` with every array above 4,096 bits tiled from
        the macro models. The L5 search fills all 40 macro rows of slot 0's
-       sample buffer, and the two searches read both slots' sample buffers
+       sample buffer, and the two searches use both slots' sample buffers
        and all four correlation buffers.
      - As ``top_search_pair_l1l5``, with the build's 197 macro models counted
        at start.
