@@ -83,8 +83,16 @@ export SKIP_CTS_REPAIR_TIMING = 1
 # by 20 ps in detailed routing, so that unit keeps 20 ps.
 export HOLD_SLACK_MARGIN ?= $(if $(filter cpg_acqpost,$(DESIGN_NAME)),20,10)
 
-# Fan-out limit before the placed design is repaired
-export PRE_RESIZE_TCL = $(SYN_DIR)/fanout.tcl
+# Fan-out and output slew limits for every step after the floorplan
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/limits.tcl
+
+# Slew and capacitance repair
+# Each repair keeps 20% of every limit in hand for the wires that detailed
+# routing adds, and the global route stage repairs once more after its timing
+# repair, which sizes cells down with no eye on slew.
+export SLEW_MARGIN           = 20
+export CAP_MARGIN            = 20
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/grt_repair.tcl
 
 # Bound on the spread of the Gray-coded FIFO pointers (one core period, ps)
 ifeq ($(DESIGN_NAME),cpg_fe)

@@ -17,10 +17,11 @@ foreach corner $::env(CORNERS) {
 }
 
 # Slew, capacitance and fan-out limits of each corner
-# The library gives no fan-out limit, so the sign-off checks the one that the
-# placement repair was given. Each check writes its count of violations and
-# its worst pin, or "none" where no pin has that limit, which fails the unit.
-source [file join [file dirname [info script]] fanout.tcl]
+# The limits of limits.tcl are applied again, so that the check never rests
+# on the written constraints alone. Each check writes its count of violations
+# and its worst pin, or "none" where no pin has that limit, which fails the
+# unit.
+source [file join [file dirname [info script]] limits.tcl]
 
 proc cpg_limit_rows {file} {
   set channel [open $file r]
@@ -52,8 +53,9 @@ proc cpg_limit_check {channel corner check} {
     return
   }
 
-  report_check_types -$check -scenes $corner -max_count 1 -no_line_splits -digits 2 > $file
-  lassign [cpg_limit_rows $file] worst
+  set worst_file [file join $::env(OBJECTS_DIR) signoff_${check}_${corner}_worst.rpt]
+  report_check_types -$check -scenes $corner -max_count 1 -no_line_splits -digits 2 > $worst_file
+  lassign [cpg_limit_rows $worst_file] worst
   if {[llength $worst] == 0} {
     puts $channel "limit $corner $check none"
     return
