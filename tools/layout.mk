@@ -14,8 +14,10 @@ PNR_CONFIG  = $(abspath syn/config.mk)
 PNR_CTS_ARGS_cpg_acqpost ?= -max_skew 60
 
 # One unit: $(call pnr_one,unit). Each call redoes every stage of the flow.
+# The unit's folder is cleared first, so that a run that stops early leaves
+# no report of an earlier run behind.
 define pnr_one
-mkdir -p $(PNR_OUT)/$(1); \
+rm -rf $(PNR_OUT)/$(1) && mkdir -p $(PNR_OUT)/$(1); \
 echo "== layout of $(1)"; \
 if [ ! -s $(SYN_OUT)/units/$(1)/netlist.v ]; then \
   echo "$(SYN_OUT)/units/$(1)/netlist.v is missing, run make synth-units first" > $(PNR_OUT)/$(1)/flow.log; \
