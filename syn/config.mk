@@ -54,11 +54,6 @@ export CPG_ROW_CHANNEL     = 24
 # rows, so that every group of five sample rows that shares a copy of the
 # read address stands in one row
 export CPG_ROW_BOTTOM      = 28
-# The fan-out limit of the placement repair also holds for the clock tree and
-# the repairs on the global routes, which do not read it from the written
-# constraints. Without it the leaves of the tree drove up to 45 clock pins.
-export PRE_CTS_TCL          = $(SYN_DIR)/fanout.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/fanout.tcl
 else
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 endif
@@ -89,11 +84,20 @@ export SKIP_CTS_REPAIR_TIMING = 1
 
 # Hold margin of the global route repair, in ps, for the parasitics of the
 # detailed route. The long clock branches of cpg_acqpost moved one hold path
-# by 20 ps in detailed routing, so that unit keeps 20 ps.
-export HOLD_SLACK_MARGIN ?= $(if $(filter cpg_acqpost,$(DESIGN_NAME)),20,10)
+# by 20 ps in detailed routing, and detailed routing took up to 17 ps from the
+# macro write-data pins of cpg_corr, so those two units keep 20 ps.
+export HOLD_SLACK_MARGIN ?= $(if $(filter cpg_acqpost cpg_corr,$(DESIGN_NAME)),20,10)
 
-# Fan-out limit before the placed design is repaired
-export PRE_RESIZE_TCL = $(SYN_DIR)/fanout.tcl
+# Fan-out and output slew limits for every step after the floorplan
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/limits.tcl
+
+# Slew and capacitance repair
+# Each repair keeps 20% of every limit in hand for the wires that detailed
+# routing adds, and the global route stage repairs once more after its timing
+# repair, which sizes cells down with no eye on slew.
+export SLEW_MARGIN           = 20
+export CAP_MARGIN            = 20
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/grt_repair.tcl
 
 # Bound on the spread of the Gray-coded FIFO pointers (one core period, ps)
 ifeq ($(DESIGN_NAME),cpg_fe)
