@@ -125,9 +125,12 @@ Every test runs in both builds on a fixed seed. The names below are the
      - Records bit for bit under backpressure on all five AXI channels.
    * - ``top_fifo_overflow``
      - While channel 0 tracks, stops ``clk`` for 300 ``fe_clk`` cycles inside
-       one L1 block, so the sample FIFO overflows.
+       one L1 block right after the first record, so the sample FIFO
+       overflows. The run ends at count 131,000, once the second record after
+       the overflow is in memory.
      - ``FE_DROPPED`` rises and FE_LOSS is raised; the block is invalid, so the
-       loop holds, and every later record still matches the model.
+       loop holds, and the record before it and the two after it (epochs 0 to
+       2) match the model.
    * - ``top_ring_full``
      - A measurement ring of 3 entries that software stops emptying for five
        epochs, then empties again.
@@ -739,6 +742,46 @@ command, and every record bit for bit with the model. In CI the handover comes
 20 ms after its search. ``top_handover_gap_l1`` took 382 s and
 ``top_handover_gap_l1l5`` 450 s with a load average near 25, and with a 100-ms
 gap they had taken 542 s and 647 s.
+
+CI run time
+~~~~~~~~~~~
+
+Two CI tests stop earlier than they used to, where the extra span only
+repeated what the compared records already show. The records and events each
+test is for are all still in the run. Spans that a requirement's figure rests
+on (the 60-s jitter run, the 200-ms code-bias runs, the 128-ms search block
+and the 4-s handover) are kept. The longest CI tests keep theirs too, because
+their length is what they check. ``top_wipe`` needs four 20-ms integrations
+and ends with the record after the fourth, ``top_mismatch`` needs the Costas
+integration that follows the fallback at 40.7 ms and ends with the record
+after it, and ``top_handover_gap`` is about its 20-ms gap and the 8 ms of
+records after the handover.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Test
+     - Span, core cycles
+     - Why the shorter run still checks its target
+   * - ``top_fifo_overflow``
+     - ends at count 131,000 instead of 190,000, 1,170,830 instead of
+       1,692,274 cycles
+     - The overflow comes in the L1 block right after the record of epoch 0
+       (counts 41,296 to 41,724 may lose samples). The record of epoch 1
+       follows the invalid block and the loop update it holds back, and the
+       record of epoch 2 shows the loop tracking on normally. The model now
+       compares three records (one before the overflow, two after) where it
+       compared four. ``FE_DROPPED``, FE_LOSS and the
+       ``fifo_overflow_tracking`` cover point come before the cut.
+   * - ``top_track_all``
+     - ends at count 95,000 instead of 118,000, 856,650 instead of
+       1,061,221 cycles (L1 build)
+     - The check compares the records of epochs 0 and 1 (counts 40,920 and
+       81,840) in both lengths. The run used to go on for 0.7 ms after the
+       last of them with every channel busy, which no check looked at. It
+       now stops 0.3 ms after it, which still leaves the three blocks every
+       record check keeps between its last compared count and the end.
 
 Netlist checks
 --------------

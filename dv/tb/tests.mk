@@ -46,13 +46,13 @@ top_track_one_l1l5_SEED := 22
 TESTS += top_track_all_l1
 top_track_all_l1_FILES := dv/tb/files_l1.f
 top_track_all_l1_TOP := tb_top
-top_track_all_l1_ARGS := +test=track_all +reset_sync_edges=2 +end_count=118000 +max_cycles=4000000
+top_track_all_l1_ARGS := +test=track_all +reset_sync_edges=2 +end_count=95000 +max_cycles=4000000
 top_track_all_l1_SEED := 23
 
 TESTS += top_track_all_l1l5
 top_track_all_l1l5_FILES := dv/tb/files_l1l5.f
 top_track_all_l1l5_TOP := tb_top
-top_track_all_l1l5_ARGS := +test=track_all +reset_sync_edges=2 +end_count=118000 +max_cycles=4000000
+top_track_all_l1l5_ARGS := +test=track_all +reset_sync_edges=2 +end_count=95000 +max_cycles=4000000
 top_track_all_l1l5_SEED := 24
 
 TESTS += top_track_backpressure_l1
@@ -67,17 +67,18 @@ top_track_backpressure_l1l5_TOP := tb_top
 top_track_backpressure_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +backpressure +end_count=150000 +max_cycles=4000000
 top_track_backpressure_l1l5_SEED := 26
 
+# The run ends once the second record after the overflow is in memory
 TESTS += top_fifo_overflow_l1
 top_fifo_overflow_l1_FILES := dv/tb/files_l1.f
 top_fifo_overflow_l1_TOP := tb_top
-top_fifo_overflow_l1_ARGS := +test=track_one +reset_sync_edges=2 +fifo_overflow +scenario_ms=5 +end_count=190000 +max_cycles=5000000
+top_fifo_overflow_l1_ARGS := +test=track_one +reset_sync_edges=2 +fifo_overflow +end_count=131000 +max_cycles=4000000
 top_fifo_overflow_l1_SEED := 27
 top_fifo_overflow_l1_TIMEOUT := 1200
 
 TESTS += top_fifo_overflow_l1l5
 top_fifo_overflow_l1l5_FILES := dv/tb/files_l1l5.f
 top_fifo_overflow_l1l5_TOP := tb_top
-top_fifo_overflow_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +fifo_overflow +scenario_ms=5 +end_count=190000 +max_cycles=5000000
+top_fifo_overflow_l1l5_ARGS := +test=track_one +reset_sync_edges=2 +fifo_overflow +end_count=131000 +max_cycles=4000000
 top_fifo_overflow_l1l5_SEED := 28
 top_fifo_overflow_l1l5_TIMEOUT := 1200
 
