@@ -746,9 +746,9 @@ gap they had taken 542 s and 647 s.
 CI run time
 ~~~~~~~~~~~
 
-Two CI tests stop earlier than they used to, where the extra span only
-repeated what the compared records already show. The records and events each
-test is for are all still in the run. Spans that a requirement's figure rests
+Two CI tests were shortened to end soon after the last record they compare,
+because the span after it only repeated what the compared records already
+show. The records and events each test is for are all still in the run. Spans that a requirement's figure rests
 on (the 60-s jitter run, the 200-ms code-bias runs, the 128-ms search block
 and the 4-s handover) are kept. The longest CI tests keep theirs too, because
 their length is what they check. ``top_wipe`` needs four 20-ms integrations
@@ -782,6 +782,19 @@ records after the handover.
        last of them with every channel busy, which no check looked at. It
        now stops 0.3 ms after it, which still leaves the three blocks every
        record check keeps between its last compared count and the end.
+
+``top_fifo_overflow`` is the longest top-level run of ``make coverage``, which
+starts it once the build's smoke test has ended. Run alone through ``make
+coverage`` (``COVERAGE_TESTS`` naming only it), the shorter run simulated in
+891 s (L1/L5 build) and 826 s (L1 build) after the build, at a load average
+of 12 to 35. The longer run, started with its former plusargs on the same
+coverage builds, took 1,162 s and 1,111 s at a load average of 5 to 12. Both lengths hit ``fifo_overflow_tracking`` 306
+times. The line and branch points that only the longer run reached (16 in
+the L1/L5 build and 13 in the L1 build, C/N0 and lock statistics of the loop,
+the loop log and two DMA writer branches) were all hit by unit tests of the
+coverage list (``loop_reset``, ``loop_underrun`` and ``bus_dma_write`` among
+others) in an earlier coverage run on the same RTL. A full ``make coverage``
+has not been run with the shorter test.
 
 Netlist checks
 --------------
