@@ -26,12 +26,8 @@ COVERAGE_ARGS  ?=
 COVERAGE_UNIT_NICE ?= 5
 
 CI_STEPS     := lint test elab coverage formal mutants
-# Lanes of make ci, each a niceness, its steps and settings. The jobs add up to
-# about 1.4 times JOBS. Every step has wall-clock limits, so no lane is niced:
-# a niced lane starved by the others ran its proofs and tests into their limits.
-ci_jobs       = $(shell n=$$(( $(JOBS) * $(1) / 8 )); echo $$(( n > 0 ? n : 1 )))
-CI_LANES     ?= 0 coverage JOBS=$(call ci_jobs,4), 0 formal FORMAL_JOBS=$(call ci_jobs,2), \
-                0 mutants JOBS=$(call ci_jobs,2), 0 lint elab test JOBS=$(call ci_jobs,3)
+# Jobs that make ci runs at once, over all its steps
+CI_SLOTS     ?= $(JOBS)
 MANIFEST     := $(TEST_OUT)/manifest.tsv
 MUTANT_TABLE ?= dv/mutants.tsv
 MUTANT_UNITS ?= dv/mutants_units.list
@@ -45,7 +41,7 @@ endef
 test_row = $(strip $(1))$(tab)$(strip $($(1)_FILES))$(tab)$(strip $($(1)_TOP))$(tab)$(strip \
   $($(1)_ARGS))$(tab)$(strip $($(1)_SEED))$(tab)$(strip $($(1)_TIMEOUT))$(tab)$(strip $($(1)_SIM))
 
-.PHONY: manifest test lint elab mutants coverage formal ci sim-speed tool-versions check-tools
+.PHONY: manifest test lint elab mutants coverage formal ci job-times sim-speed tool-versions check-tools
 
 # Steps that make ci runs side by side each write the manifest, so it is written
 # under a name of its own and renamed, which a reader never sees half done
@@ -86,15 +82,22 @@ coverage: manifest
 	  --points dv/coverage/points.list --out $(COVERAGE_OUT) --jobs $(JOBS) \
 	  --unit-nice $(COVERAGE_UNIT_NICE) $(COVERAGE_ARGS)
 
-# Every step runs, in lanes side by side. Coverage holds the longest path and
-# keeps normal priority, and so does formal, whose proofs have a time limit
-# and use few cores. The other lanes are niced and fill the cores those leave.
-# Coverage and test have the most work and get three quarters of JOBS each,
-# formal and the mutants half. Giving every lane all of JOBS would put the
-# Verilator builds of coverage and test, which start together, at risk of the
-# machine's 24 GB. Each step prints its own summary when it ends.
+# Every step starts at once, and all their jobs share CI_SLOTS cores. A free core
+# goes to the waiting job with the longest path ahead of it, from the measured
+# times in dv/job_times.tsv, so the top-level coverage builds and the longest runs
+# and proofs start first. Each step runs CI_SLOTS threads, which only wait for a
+# core. Each step prints its own summary when it ends, and make ci the step times.
+CI_TIMES = lint=build/lint/times.tsv elab=build/elab/times.tsv test=$(TEST_OUT)/times.tsv \
+           coverage=$(COVERAGE_OUT)/tests/times.tsv formal=build/formal/times.tsv \
+           mutants=$(MUTANT_OUT)/times.tsv
+
 ci:
-	@$(PYTHON) scripts/run_ci.py --make "$(MAKE)" --steps "$(CI_STEPS)" --lanes "$(CI_LANES)"
+	@$(PYTHON) scripts/run_ci.py --make "$(MAKE)" --steps "$(CI_STEPS)" --slots $(CI_SLOTS) \
+	  --settings "JOBS=$(CI_SLOTS) FORMAL_JOBS=$(CI_SLOTS)" --times "$(CI_TIMES)"
+
+# Table of measured job times, from the job times of the last make ci
+job-times:
+	@$(PYTHON) scripts/job_times.py write --from build/ci/times.tsv
 
 # Simulator compile time and run rate on the synchronous FIFO testbench
 sim-speed:

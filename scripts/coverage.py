@@ -9,7 +9,6 @@ import shlex
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
@@ -172,54 +171,15 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def unit_order(tests):
-    """First test of every testbench, so that the builds overlap instead of
-    waiting for each other, then the rest round-robin."""
-    groups = {}
-    for test in tests:
-        groups.setdefault((test.files, test.top), []).append(test)
-    queues = list(groups.values())
-    order = [queue.pop(0) for queue in queues]
-    while any(queues):
-        for queue in queues:
-            if queue:
-                order.append(queue.pop(0))
-    return order
-
-
 def run_all(tests, root, out_dir, jobs, unit_nice):
-    """Run the top-level tests of each build in a chain of its own, the first
-    listed test with the build and then the others side by side, and the unit
-    tests niced in a pool beside them. A top-level build and its longest run make
-    the step's longest path, so the chains never wait for a worker and keep
-    their priority."""
-    chains = {}
-    units = []
+    """Run the tests and their builds, the longest path first. The top-level builds
+    and their longest runs make that path, so the unit tests are niced."""
     for test in tests:
         if test.files in BUILD_LISTS:
             test.build_jobs = TOP_BUILD_JOBS
-            chains.setdefault((test.files, test.top), []).append(test)
         else:
             test.nice = unit_nice
-            units.append(test)
-
-    def run_chain(chain):
-        first = run_tests.run_test(chain[0], root, out_dir)
-        with ThreadPoolExecutor(max_workers=max(len(chain) - 1, 1)) as rest:
-            return [first] + list(rest.map(lambda test: run_tests.run_test(test, root, out_dir),
-                                           chain[1:]))
-
-    began = time.time()
-    with ThreadPoolExecutor(max_workers=max(len(chains), 1)) as chain_pool:
-        chain_results = chain_pool.map(run_chain, chains.values())
-        with ThreadPoolExecutor(max_workers=max(jobs, 1)) as unit_pool:
-            unit_results = list(unit_pool.map(
-                lambda test: run_tests.run_test(test, root, out_dir), unit_order(units)))
-        results = [result for chain in chain_results for result in chain] + unit_results
-    run_tests.write_times(os.path.join(out_dir, "times.tsv"),
-                          sorted(results, key=lambda result: result.started), began)
-    done = {result.test.name: result for result in results}
-    return [done[test.name] for test in tests]
+    return run_tests.run_all(tests, root, out_dir, jobs, "coverage")
 
 
 def fill(template, values):
@@ -251,7 +211,7 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--unit-nice", type=int, default=0,
-                        help="niceness of the unit tests beside the top-level chains")
+                        help="niceness of the unit tests beside the top-level builds and runs")
     parser.add_argument("--report-only", action="store_true",
                         help="read the data of an earlier run instead of running the tests")
     options = parser.parse_args()
@@ -281,8 +241,8 @@ def main():
             test = tests_by_name[name]
             # Only plusargs reach the Verilator binary; the rest are team-simulator options
             args = " ".join(a for a in shlex.split(test.args) if a.startswith("+"))
-            # The coverage build and counters make a run slower, and the model is built
-            # inside the first test of a build, so each gets three times its time
+            # The coverage build and counters make a run slower, so each test gets three
+            # times its time, and the build the shortest of those of its tests
             chosen.append(run_tests.Test(name, test.files, test.top, args, test.seed,
                                          str(3 * test.timeout), "vcov"))
     except (Problem, OSError, ValueError) as error:

@@ -16,9 +16,10 @@ import shutil
 import subprocess
 import sys
 import tempfile
-from concurrent.futures import ThreadPoolExecutor
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import job_pool  # noqa: E402
 import run_tests  # noqa: E402
 
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "status"]
@@ -417,14 +418,28 @@ def run(options):
 
     jobs_root = options.out
     os.makedirs(jobs_root, exist_ok=True)
-    # Rows start in the order the test runner would start their tests, longest first
-    rank = {test.name: index for index, test in enumerate(run_tests.start_order(list(
-        tests.values())))}
-    order = sorted(chosen, key=lambda row: rank.get(row["test"], -1))
-    with ThreadPoolExecutor(max_workers=max(options.jobs, 1)) as pool:
-        done = dict(zip([row["id"] for row in order],
-                        pool.map(lambda row: run_row(row, tests, jobs_root), order)))
-    outcomes = [done[row["id"]] for row in chosen]
+    times = job_pool.read_table()
+    began = time.time()
+    records = []
+
+    def timed(row):
+        start = time.time()
+        run_tests.CPU.seconds = 0.0
+        outcome = run_row(row, tests, jobs_root)
+        records.append(job_pool.Times(row["id"], start, time.time() - start,
+                                      run_tests.CPU.seconds))
+        return outcome
+
+    # A row not measured yet counts as long as its test in the test step
+    jobs = []
+    for row in chosen:
+        test = tests.get(row["test"])
+        timeout = test.timeout if test else run_tests.DEFAULT_TIMEOUT
+        guess = times.get(("test", row["test"]), job_pool.UNKNOWN_SHARE * timeout)
+        jobs.append(job_pool.Job(row["id"], lambda row=row: timed(row),
+                                 times.get(("mutants", row["id"]), guess)))
+    outcomes = job_pool.run_jobs(jobs, options.jobs)
+    job_pool.write_times(os.path.join(jobs_root, "times.tsv"), records, began)
 
     passed = failed = 0
     with open(os.path.join(jobs_root, "results.tsv"), "w") as results:

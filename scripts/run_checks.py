@@ -6,7 +6,14 @@ import os
 import re
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import job_pool  # noqa: E402
+
+
+# Processor seconds of each check, by its log
+PROCESSOR = {}
 
 
 def check(tool, top, file_list, root, out_dir):
@@ -24,9 +31,12 @@ def check(tool, top, file_list, root, out_dir):
     with open(log_path, "w") as log:
         log.write("$ %s\n" % command)
         log.flush()
-        code = subprocess.call(command, shell=True, cwd=root, stdout=log,
-                               stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                               executable="/bin/bash")
+        process = subprocess.Popen(command, shell=True, cwd=root, stdout=log,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   executable="/bin/bash")
+        _, status, usage = os.wait4(process.pid, 0)
+        code = process.returncode = os.waitstatus_to_exitcode(status)
+        PROCESSOR[log_path] = usage.ru_utime + usage.ru_stime
     with open(log_path, errors="replace") as log:
         lines = log.read().splitlines()[1:]
     hits = [line for line in lines if fail_regex and re.search(fail_regex, line)]
@@ -54,9 +64,24 @@ def main():
         for tool in options.tools.split():
             jobs.append((tool, top, file_list))
 
-    with ThreadPoolExecutor(max_workers=max(options.jobs, 1)) as pool:
-        results = list(pool.map(
-            lambda job: check(job[0], job[1], job[2], options.root, out_dir), jobs))
+    times = job_pool.read_table()
+    began = time.time()
+    records = []
+
+    def timed(tool, top, file_list):
+        start = time.time()
+        result = check(tool, top, file_list, options.root, out_dir)
+        log_path = os.path.join(out_dir, "%s-%s.log" % (tool, top))
+        records.append(job_pool.Times("%s-%s" % (tool, top), start, time.time() - start,
+                                      PROCESSOR.get(log_path, 0.0)))
+        return result
+
+    # Checks have no time-out, so one not measured yet counts as a few minutes
+    planned = [job_pool.Job("%s-%s" % (tool, top), lambda job=(tool, top, file_list): timed(*job),
+                            job_pool.estimate(times, options.step, "%s-%s" % (tool, top), 600))
+               for tool, top, file_list in jobs]
+    results = job_pool.run_jobs(planned, options.jobs)
+    job_pool.write_times(os.path.join(out_dir, "times.tsv"), records, began)
 
     passed = failed = 0
     for (tool, top, _), (ok, note) in zip(jobs, results):

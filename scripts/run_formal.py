@@ -11,10 +11,13 @@ reported as XFAIL, and anything but a counterexample still fails.
 import argparse
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import job_pool  # noqa: E402
 
 
 def read_list(path):
@@ -85,6 +88,25 @@ def task_tags(sections, task):
     return {task}
 
 
+# Processor seconds of each proof, with its solvers
+PROCESSOR = {}
+
+
+def wait(process, deadline):
+    """Exit code and processor seconds of a proof, or None for the code once the deadline
+    has passed. The solvers run in the proof's process group, so a late proof is ended
+    with all of them."""
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            return os.waitstatus_to_exitcode(status), usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            _, status, usage = os.wait4(process.pid, 0)
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
 def run_proof(row, folder, out_root, timeout):
     """Run one task. Returns (passed, result text, seconds, status)."""
     sby_file, task, kind = row
@@ -108,12 +130,15 @@ def run_proof(row, folder, out_root, timeout):
     start = time.time()
     try:
         with open(log_path, "w") as log:
-            subprocess.run(["sby", "-f", "-d", work, sby_file, task], cwd=folder, stdout=log,
-                           stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return False, "timeout after %d s (%s)" % (timeout, os.path.relpath(log_path)), timeout, ""
+            process = subprocess.Popen(["sby", "-f", "-d", work, sby_file, task], cwd=folder,
+                                       stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
     except OSError as error:
         return False, "did not run: %s" % error, 0.0, ""
+    code, cpu = wait(process, start + timeout)
+    PROCESSOR[row] = cpu
+    if code is None:
+        return False, "timeout after %d s (%s)" % (timeout, os.path.relpath(log_path)), timeout, ""
     seconds = time.time() - start
 
     status = ""
@@ -127,6 +152,10 @@ def run_proof(row, folder, out_root, timeout):
     if kind == "prove":
         return True, "proved (induction, %s)" % engine, seconds, status
     return True, "no failure to depth %s (bounded, %s)" % (depth, engine), seconds, status
+
+
+def proof_name(row):
+    return "%s.%s" % (row[0][:-4], row[1])
 
 
 def main():
@@ -156,13 +185,24 @@ def main():
                     extra.append("%s %s" % (name, task))
 
     start = time.time()
-    with ThreadPoolExecutor(max_workers=max(options.jobs, 1)) as pool:
-        results = list(pool.map(
-            lambda row: run_proof(row, folder, options.out, options.timeout), rows))
+    times = job_pool.read_table()
+    records = []
+
+    def timed(row):
+        began = time.time()
+        result = run_proof(row, folder, options.out, options.timeout)
+        records.append(job_pool.Times(proof_name(row), began, time.time() - began,
+                                      PROCESSOR.get(row, 0.0)))
+        return result
+
+    jobs = [job_pool.Job(proof_name(row), lambda row=row: timed(row), job_pool.estimate(
+        times, "formal", proof_name(row), options.timeout)) for row in rows]
+    results = job_pool.run_jobs(jobs, options.jobs)
+    job_pool.write_times(os.path.join(options.out, "times.tsv"), records, start)
 
     passed = failed = expected = 0
     for row, (ok, text, seconds, status) in zip(rows, results):
-        name = "%s.%s" % (row[0][:-4], row[1])
+        name = proof_name(row)
         reason = xfail.get(row[:2])
         if ok:
             word = "XPASS" if reason else "PASS"

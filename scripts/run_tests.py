@@ -12,7 +12,8 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+
+import job_pool
 
 DEFAULT_TIMEOUT = 600
 
@@ -40,8 +41,9 @@ class Test:
 
 class Result:
     def __init__(self, test, passed, reason="", kind="", seconds=0.0, log="", cpu=0.0,
-                 started=0.0):
+                 started=0.0, name=""):
         self.test = test
+        self.name = name or test.name
         self.passed = passed
         self.reason = reason
         # kind: pass, fail, build, timeout or missing
@@ -148,13 +150,16 @@ def judge(log_text, errors_regex):
     return ""
 
 
-def shared_build(test, values, out_dir, log, deadline):
+def build_folder(test, values, out_dir):
+    digest = hashlib.sha1(values["files"].encode()).hexdigest()[:8]
+    return os.path.abspath(os.path.join(out_dir, "_build", "%s-%s-%s" % (
+        test.sim, test.top, digest)))
+
+
+def ensure_build(test, values, out_dir, deadline):
     """Build a testbench once for all its tests. Returns the exit code, or None on time-out."""
     key = (test.sim, values["files"], test.top)
-    digest = hashlib.sha1(values["files"].encode()).hexdigest()[:8]
-    folder = os.path.abspath(os.path.join(out_dir, "_build", "%s-%s-%s" % (
-        test.sim, test.top, digest)))
-    values["build"] = folder
+    folder = values["build"] = build_folder(test, values, out_dir)
     with BUILDS_LOCK:
         entry = BUILDS.setdefault(key, [threading.Lock(), "not built"])
     with entry[0]:
@@ -169,10 +174,51 @@ def shared_build(test, values, out_dir, log, deadline):
             with open(os.path.join(folder, "times.txt"), "w") as times:
                 times.write("wall %.1f cpu %.1f\n" % (time.time() - began,
                                                      getattr(CPU, "seconds", 0.0) - cpu_began))
-        log.write("build in %s, exit %s\n" % (folder, entry[1]))
-        with open(os.path.join(folder, "log.txt"), errors="replace") as build_log:
-            log.write(build_log.read())
         return entry[1]
+
+
+def shared_build(test, values, out_dir, log, deadline):
+    """Build a testbench unless a test before it did, and copy the build's log."""
+    code = ensure_build(test, values, out_dir, deadline)
+    log.write("build in %s, exit %s\n" % (values["build"], code))
+    with open(os.path.join(values["build"], "log.txt"), errors="replace") as build_log:
+        log.write(build_log.read())
+    return code
+
+
+def tool_values(test, root, run_dir):
+    return {
+        "build": "",
+        "root": os.path.abspath(root),
+        "files": os.path.abspath(os.path.join(root, test.files)),
+        "top": test.top,
+        "seed": test.seed,
+        "args": test.args,
+        "dir": run_dir,
+        "status": os.path.join(run_dir, "status.txt"),
+        "build_jobs": str(test.build_jobs),
+    }
+
+
+def build_name(test):
+    return "build:%s:%s" % (test.files, test.top)
+
+
+def run_build(test, root, out_dir, timeout):
+    """Build a testbench as a job of its own, ahead of its tests. The build has the shortest
+    time-out of its tests, which it used to share with its first test's run, and each test's
+    own time-out then covers its run alone."""
+    start = time.time()
+    cpu_start = getattr(CPU, "seconds", 0.0)
+    values = tool_values(test, root, "")
+    if not os.path.isfile(values["files"]):
+        return Result(test, False, "missing file list %s" % test.files, "missing",
+                      name=build_name(test), started=start)
+    code = ensure_build(test, values, out_dir, start + timeout)
+    reason = "" if code == 0 else "timed out" if code is None else "exit %s" % code
+    return Result(test, code == 0, reason, "" if code is not None else "timeout",
+                  time.time() - start, os.path.join(values["build"], "log.txt"),
+                  getattr(CPU, "seconds", 0.0) - cpu_start, start, build_name(test))
 
 
 def run_test(test, root, out_dir):
@@ -203,24 +249,14 @@ def run_test(test, root, out_dir):
     if not run_template:
         return finish(False, "unknown simulator %s" % test.sim, "missing")
 
-    values = {
-        "build": "",
-        "root": os.path.abspath(root),
-        "files": os.path.abspath(files),
-        "top": test.top,
-        "seed": test.seed,
-        "args": test.args,
-        "dir": run_dir,
-        "status": status_path,
-        "build_jobs": str(test.build_jobs),
-    }
+    values = tool_values(test, root, run_dir)
     deadline = start + test.timeout
     with open(log_path, "w") as log:
         build_template = tool_setting(test.sim, "BUILD")
         if build_template:
             code = shared_build(test, values, out_dir, log, deadline)
             if code is None:
-                return finish(False, "build timed out after %d s" % test.timeout, "timeout")
+                return finish(False, "build timed out", "timeout")
             if code != 0:
                 return finish(False, "build failed (exit %d)" % code, "build")
         code = run_shell(fill(run_template, values), run_dir, log, deadline - time.time(),
@@ -242,32 +278,41 @@ def run_test(test, root, out_dir):
     return finish(True)
 
 
-def start_order(tests):
-    """Longest first, as far as the manifest tells: tests with a build step, then
-    top-level tests, then by time-out."""
-    return sorted(tests, key=lambda t: (not tool_setting(t.sim, "BUILD"),
-                                        not t.files.startswith("dv/tb/"), -t.timeout))
+def plan(tests, root, out_dir, step, times=None):
+    """Jobs of a step: a build for each testbench that has a build step, and the tests,
+    each after its build. Their lengths come from the measured table."""
+    times = job_pool.read_table() if times is None else times
+    builds = {}
+    jobs = []
+    for test in tests:
+        after = None
+        if tool_setting(test.sim, "BUILD") and test.files and test.top:
+            key = (test.sim, test.files, test.top)
+            if key not in builds:
+                timeout = min(other.timeout for other in tests if (
+                    other.sim, other.files, other.top) == key)
+                builds[key] = job_pool.Job(
+                    build_name(test),
+                    lambda test=test, timeout=timeout: run_build(test, root, out_dir, timeout),
+                    job_pool.estimate(times, step, build_name(test), timeout))
+            after = builds[key]
+        jobs.append(job_pool.Job(test.name, lambda test=test: run_test(test, root, out_dir),
+                                 job_pool.estimate(times, step, test.name, test.timeout), after))
+    return list(builds.values()) + jobs
 
 
-def run_all(tests, root, out_dir, jobs, order=None):
-    order = order or start_order(tests)
+def run_all(tests, root, out_dir, jobs, step="test"):
+    """Run a step's tests and their builds, and write the times of every job."""
     began = time.time()
-    with ThreadPoolExecutor(max_workers=max(jobs, 1)) as pool:
-        done = dict(zip([t.name for t in order],
-                        pool.map(lambda t: run_test(t, root, out_dir), order)))
-    write_times(os.path.join(out_dir, "times.tsv"), [done[t.name] for t in order], began)
-    return [done[t.name] for t in tests]
+    planned = plan(tests, root, out_dir, step)
+    results = job_pool.run_jobs(planned, jobs)
+    after = {job.name: job.after.name for job in planned if job.after is not None}
+    write_times(os.path.join(out_dir, "times.tsv"), results, began, after)
+    done = {result.name: result for result in results}
+    return [done[test.name] for test in tests]
 
 
-def write_times(path, results, began):
-    """Start, wall and processor seconds of each test, in the order they were started."""
-    os.makedirs(os.path.dirname(os.path.abspath(path)), exist_ok=True)
-    with open(path, "w") as table:
-        table.write("test\tstart\twall\tcpu\n")
-        for result in results:
-            table.write("%s\t%.1f\t%.1f\t%.1f\n" % (
-                result.test.name, result.started - began, result.seconds,
-                result.cpu))
+write_times = job_pool.write_times
 
 
 def main():
