@@ -85,15 +85,17 @@ coverage: manifest
 # Every step starts at once, and all their jobs share CI_SLOTS cores. A free core
 # goes to the waiting job with the longest path ahead of it, from the measured
 # times in dv/job_times.tsv, so the top-level coverage builds and the longest runs
-# and proofs start first. Each step runs CI_SLOTS threads, which only wait for a
-# core. Each step prints its own summary when it ends, and make ci the step times.
+# and proofs start first. Each step runs four times CI_SLOTS threads, which only
+# wait for a core, so that every job that is ready takes part in that choice.
+# Each step prints its own summary when it ends, and make ci the step times.
+CI_THREADS = $(shell echo $$(( 4 * $(CI_SLOTS) )))
 CI_TIMES = lint=build/lint/times.tsv elab=build/elab/times.tsv test=$(TEST_OUT)/times.tsv \
            coverage=$(COVERAGE_OUT)/tests/times.tsv formal=build/formal/times.tsv \
            mutants=$(MUTANT_OUT)/times.tsv
 
 ci:
 	@$(PYTHON) scripts/run_ci.py --make "$(MAKE)" --steps "$(CI_STEPS)" --slots $(CI_SLOTS) \
-	  --settings "JOBS=$(CI_SLOTS) FORMAL_JOBS=$(CI_SLOTS)" --times "$(CI_TIMES)"
+	  --settings "JOBS=$(CI_THREADS) FORMAL_JOBS=$(CI_THREADS)" --times "$(CI_TIMES)"
 
 # Table of measured job times, from the job times of the last make ci
 job-times:

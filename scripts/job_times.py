@@ -2,12 +2,15 @@
 """Keep the table of measured CI job times, and estimate the wall time of make ci from it."""
 
 import argparse
+import glob
 import heapq
 import os
+import shlex
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import job_pool  # noqa: E402
+import run_tests  # noqa: E402
 
 COLUMNS = ["step", "job", "wall", "cpu", "after"]
 
@@ -35,7 +38,7 @@ def read_rows(path, step=None):
             if len(fields) != len(header):
                 raise ValueError("%s:%d: %d fields, the header has %d" % (
                     path, number, len(fields), len(header)))
-            row = dict(zip(header, fields))
+            row = dict(zip(["job" if name == "test" else name for name in header], fields))
             if step:
                 row["step"] = step
             if not row.get("step") or not row.get("job"):
@@ -43,6 +46,36 @@ def read_rows(path, step=None):
             float(row["wall"])
             float(row["cpu"])
             rows.append(row)
+    return rows
+
+
+def split_builds(rows, folder, manifest):
+    """Take the builds out of the tests that ran them, for the times of a step whose first
+    test of each testbench also built it."""
+    tests = {test.name: test for test in run_tests.read_manifest(manifest)}
+    for path in sorted(glob.glob(os.path.join(folder, "*", "times.txt"))):
+        with open(path) as times:
+            words = times.read().split()
+        with open(os.path.join(os.path.dirname(path), "log.txt")) as log:
+            command = shlex.split(log.readline()[2:])
+        files = os.path.relpath(command[command.index("-F") + 1])
+        top = command[command.index("--top-module") + 1]
+        # Build folders start with the simulator, and coverage builds every test (vcov)
+        sim = os.path.basename(os.path.dirname(path)).split("-")[0]
+        users = [row for row in rows if row["job"] in tests and (
+            tests[row["job"]].files, tests[row["job"]].top) == (files, top) and (
+            sim == "vcov" or tests[row["job"]].sim == sim)]
+        if len(words) != 4 or not users:
+            raise ValueError("%s: no build times or no test of it" % path)
+        name = "build:%s:%s" % (files, top)
+        carrier = min(users, key=lambda row: float(row["start"]))
+        wall, cpu = float(words[1]), float(words[3])
+        carrier["wall"] = "%.1f" % max(float(carrier["wall"]) - wall, 0.0)
+        carrier["cpu"] = "%.1f" % max(float(carrier["cpu"]) - cpu, 0.0)
+        for row in users:
+            row["after"] = name
+        rows.append({"step": carrier["step"], "job": name, "start": carrier["start"],
+                     "wall": "%.1f" % wall, "cpu": "%.1f" % cpu, "after": ""})
     return rows
 
 
@@ -58,8 +91,11 @@ def write(options):
     if not sources:
         print("no times given")
         return 1
+    builds = dict(pair.split("=", 1) for pair in options.builds)
     for path, step in sources:
         rows = read_rows(path, step)
+        if step in builds:
+            rows = split_builds(rows, builds[step], options.manifest)
         if not rows:
             print("%s holds no jobs" % path)
             return 1
@@ -136,6 +172,10 @@ def main():
                               help="times file of make ci, with a step column")
     write_parser.add_argument("--step", action="append", default=[],
                               help="step=file, the times file of one step")
+    write_parser.add_argument("--builds", action="append", default=[],
+                              help="step=folder, the build folders of a step whose tests "
+                                   "ran their builds")
+    write_parser.add_argument("--manifest", default="build/test/manifest.tsv")
     estimate_parser = commands.add_parser("estimate", help="replay the table on idle cores")
     estimate_parser.add_argument("--slots", type=int, default=8)
     options = parser.parse_args()
