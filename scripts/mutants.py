@@ -12,6 +12,7 @@ import glob
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -357,12 +358,18 @@ def prove_equivalent(proof, work):
         return "ERROR", "proof %s missing" % proof
     folder = os.path.dirname(os.path.abspath(proof))
     out = os.path.join(os.path.abspath(work), "proof")
+    log_path = os.path.join(os.path.abspath(work), "proof.log")
+    command = "eqy -f -d %s %s" % (shlex.quote(out), shlex.quote(os.path.basename(proof)))
     try:
-        done = subprocess.run(["eqy", "-f", "-d", out, os.path.basename(proof)], cwd=folder,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=1800)
-    except (OSError, subprocess.TimeoutExpired) as error:
+        with open(log_path, "w") as log:
+            code = run_tests.run_shell(command, folder, log, 1800)
+    except OSError as error:
         return "ERROR", "proof did not run: %s" % error
-    if done.returncode == 0 and b"Successfully proved designs equivalent" in done.stdout:
+    if code is None:
+        return "ERROR", "proof timed out after 1800 s"
+    with open(log_path, errors="replace") as log:
+        proved = "Successfully proved designs equivalent" in log.read()
+    if code == 0 and proved:
         return "EQUIVALENT", "proved by %s" % proof
     return "ERROR", "proof %s did not pass" % proof
 
