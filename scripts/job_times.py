@@ -68,7 +68,11 @@ def split_builds(rows, folder, manifest):
         if len(words) != 4 or not users:
             raise ValueError("%s: no build times or no test of it" % path)
         name = "build:%s:%s" % (files, top)
-        carrier = min(users, key=lambda row: float(row["start"]))
+        # The first test to start built it; of tests that started together, the one that
+        # built took the build's processor time
+        first = min(float(row["start"]) for row in users)
+        carrier = max([row for row in users if float(row["start"]) < first + 1.0],
+                      key=lambda row: float(row["cpu"]))
         wall, cpu = float(words[1]), float(words[3])
         carrier["wall"] = "%.1f" % max(float(carrier["wall"]) - wall, 0.0)
         carrier["cpu"] = "%.1f" % max(float(carrier["cpu"]) - cpu, 0.0)
