@@ -1,5 +1,4 @@
-"""Job order shared by the step scripts: measured times, the longest path first, and the
-cores that make ci hands out to the jobs of all its steps."""
+"""Order of the jobs of every step, longest path first, and the cores make ci shares out."""
 
 import os
 import selectors

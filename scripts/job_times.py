@@ -96,6 +96,7 @@ def write(options):
         print("no times given")
         return 1
     builds = dict(pair.split("=", 1) for pair in options.builds)
+    measured = []
     for path, step in sources:
         rows = read_rows(path, step)
         if step in builds:
@@ -103,9 +104,14 @@ def write(options):
         if not rows:
             print("%s holds no jobs" % path)
             return 1
-        for row in rows:
-            table[(row["step"], row["job"])] = row
+        measured.extend(rows)
         print("%d jobs from %s" % (len(rows), path))
+
+    # A step measured again loses the jobs it no longer has
+    steps = {row["step"] for row in measured}
+    table = {key: row for key, row in table.items() if key[0] not in steps}
+    for row in measured:
+        table[(row["step"], row["job"])] = row
     with open(options.table, "w") as output:
         output.write(HEADER)
         output.write("\t".join(COLUMNS) + "\n")
