@@ -87,6 +87,8 @@ coverage: manifest
 # times in dv/job_times.tsv, so the top-level coverage builds and the longest runs
 # and proofs start first. Each step runs four times CI_SLOTS threads, which only
 # wait for a core, so that every job that is ready takes part in that choice.
+# The two top-level coverage builds start together. The testbench file of each
+# takes about 3.5 GB to compile, well inside 24 GB with CI_SLOTS jobs in all.
 # Each step prints its own summary when it ends, and make ci the step times.
 CI_THREADS = $(shell echo $$(( 4 * $(CI_SLOTS) )))
 CI_TIMES = lint=build/lint/times.tsv elab=build/elab/times.tsv test=$(TEST_OUT)/times.tsv \
