@@ -740,16 +740,6 @@ command, and every record bit for bit with the model. In CI the handover comes
 ``top_handover_gap_l1l5`` 450 s with a load average near 25, and with a 100-ms
 gap they had taken 542 s and 647 s.
 
-Under ``make ci`` the jobs of every step share the machine's cores, one job a
-core, and a free core goes to the job with the longest path ahead of it, from
-the processor times in ``dv/job_times.tsv``. A job that is not in the table yet
-counts as half its time-out, so new and split tests start early. A Verilator
-testbench is built in a job of its own before its tests, under the shortest
-time-out of those tests, and each test's time-out covers its own run. The
-longest chain, a top-level coverage build and its longest run, is the least
-wall time ``make ci`` can take, so a run of more than about 20 minutes of
-processor time is split to keep CI within its half hour.
-
 Netlist checks
 --------------
 
@@ -778,6 +768,16 @@ of ``rtl/`` in each build, and the report gives the figures per unit. Lines
 excluded from the count are listed with their reason in
 ``dv/coverage/exclude.list``, and a figure under the target fails unless it is
 listed in ``dv/coverage/misses.list``. Both lists are empty.
+
+Under ``make ci`` the jobs of every step share the machine's cores, one job a
+core, and a free core goes to the job with the longest path ahead of it, from
+the processor times in ``dv/job_times.tsv``. A job that is not in the table yet
+counts as half its time-out, so new and split tests start early. A Verilator
+testbench is built in a job of its own before its tests, under the shortest
+time-out of those tests, and each test's time-out covers its own run. The
+longest chain, a top-level coverage build and its longest run, is the least
+wall time ``make ci`` can take, so a run of more than about 20 minutes of
+processor time is split to keep CI within its half hour.
 
 The cover points of the requirements' corner cases are cover properties bound
 into the design. Each must be hit at least once in the run.
