@@ -97,6 +97,7 @@ def write(options):
         return 1
     builds = dict(pair.split("=", 1) for pair in options.builds)
     measured = []
+    whole = set()
     for path, step in sources:
         rows = read_rows(path, step)
         if step in builds:
@@ -105,11 +106,13 @@ def write(options):
             print("%s holds no jobs" % path)
             return 1
         measured.extend(rows)
+        if step is None:
+            whole.update(row["step"] for row in rows)
         print("%d jobs from %s" % (len(rows), path))
 
-    # A step measured again loses the jobs it no longer has
-    steps = {row["step"] for row in measured}
-    table = {key: row for key, row in table.items() if key[0] not in steps}
+    # A step of a make ci run loses the jobs it no longer has, while the times of a
+    # single step, perhaps of a few tests, are merged
+    table = {key: row for key, row in table.items() if key[0] not in whole}
     for row in measured:
         table[(row["step"], row["job"])] = row
     with open(options.table, "w") as output:
@@ -179,9 +182,11 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     write_parser = commands.add_parser("write", help="merge job times into the table")
     write_parser.add_argument("--from", dest="source", action="append", default=[],
-                              help="times file of make ci, with a step column")
+                              help="times file of make ci, with a step column, whose steps "
+                                   "replace those of the table")
     write_parser.add_argument("--step", action="append", default=[],
-                              help="step=file, the times file of one step")
+                              help="step=file, the times file of one step, merged into "
+                                   "the table")
     write_parser.add_argument("--builds", action="append", default=[],
                               help="step=folder, the build folders of a step whose tests "
                                    "ran their builds")
