@@ -41,7 +41,8 @@ endef
 test_row = $(strip $(1))$(tab)$(strip $($(1)_FILES))$(tab)$(strip $($(1)_TOP))$(tab)$(strip \
   $($(1)_ARGS))$(tab)$(strip $($(1)_SEED))$(tab)$(strip $($(1)_TIMEOUT))$(tab)$(strip $($(1)_SIM))
 
-.PHONY: manifest test lint elab mutants coverage formal ci job-times sim-speed tool-versions check-tools
+.PHONY: manifest test lint elab mutants coverage formal ci job-times sim-speed tool-versions \
+        check-tools
 
 # Steps that make ci runs side by side each write the manifest, so it is written
 # under a name of its own and renamed, which a reader never sees half done
