@@ -12,13 +12,15 @@ import glob
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
 import tempfile
-from concurrent.futures import ThreadPoolExecutor
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import job_pool  # noqa: E402
 import run_tests  # noqa: E402
 
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "status"]
@@ -356,12 +358,18 @@ def prove_equivalent(proof, work):
         return "ERROR", "proof %s missing" % proof
     folder = os.path.dirname(os.path.abspath(proof))
     out = os.path.join(os.path.abspath(work), "proof")
+    log_path = os.path.join(os.path.abspath(work), "proof.log")
+    command = "eqy -f -d %s %s" % (shlex.quote(out), shlex.quote(os.path.basename(proof)))
     try:
-        done = subprocess.run(["eqy", "-f", "-d", out, os.path.basename(proof)], cwd=folder,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=1800)
-    except (OSError, subprocess.TimeoutExpired) as error:
+        with open(log_path, "w") as log:
+            code = run_tests.run_shell(command, folder, log, 1800)
+    except OSError as error:
         return "ERROR", "proof did not run: %s" % error
-    if done.returncode == 0 and b"Successfully proved designs equivalent" in done.stdout:
+    if code is None:
+        return "ERROR", "proof timed out after 1800 s"
+    with open(log_path, errors="replace") as log:
+        proved = "Successfully proved designs equivalent" in log.read()
+    if code == 0 and proved:
         return "EQUIVALENT", "proved by %s" % proof
     return "ERROR", "proof %s did not pass" % proof
 
@@ -417,14 +425,28 @@ def run(options):
 
     jobs_root = options.out
     os.makedirs(jobs_root, exist_ok=True)
-    # Rows start in the order the test runner would start their tests, longest first
-    rank = {test.name: index for index, test in enumerate(run_tests.start_order(list(
-        tests.values())))}
-    order = sorted(chosen, key=lambda row: rank.get(row["test"], -1))
-    with ThreadPoolExecutor(max_workers=max(options.jobs, 1)) as pool:
-        done = dict(zip([row["id"] for row in order],
-                        pool.map(lambda row: run_row(row, tests, jobs_root), order)))
-    outcomes = [done[row["id"]] for row in chosen]
+    times = job_pool.read_table()
+    began = time.time()
+    records = []
+
+    def timed(row):
+        start = time.time()
+        run_tests.CPU.seconds = 0.0
+        outcome = run_row(row, tests, jobs_root)
+        records.append(job_pool.Times(row["id"], start, time.time() - start,
+                                      run_tests.CPU.seconds))
+        return outcome
+
+    # A row not measured yet counts as long as its test in the test step
+    jobs = []
+    for row in chosen:
+        test = tests.get(row["test"])
+        timeout = test.timeout if test else run_tests.DEFAULT_TIMEOUT
+        guess = times.get(("test", row["test"]), job_pool.UNKNOWN_SHARE * timeout)
+        jobs.append(job_pool.Job(row["id"], lambda row=row: timed(row),
+                                 times.get(("mutants", row["id"]), guess)))
+    outcomes = job_pool.run_jobs(jobs, options.jobs)
+    job_pool.write_times(os.path.join(jobs_root, "times.tsv"), records, began)
 
     passed = failed = 0
     with open(os.path.join(jobs_root, "results.tsv"), "w") as results:
