@@ -813,12 +813,12 @@ records after the handover.
        record check keeps between its last compared count and the end.
 
 ``top_fifo_overflow`` is the longest top-level run of ``make coverage``, which
-starts it once the build's smoke test has ended. Run alone through ``make
+starts it as soon as the build's coverage model is compiled. Run alone through ``make
 coverage`` (``COVERAGE_TESTS`` naming only it), the shorter run simulated in
 891 s (L1/L5 build) and 826 s (L1 build) after the build, at a load average
 of 12 to 35. The longer run, started with its former plusargs on the same
-coverage builds, took 1,162 s and 1,111 s at a load average of 5 to 12. Both lengths hit ``fifo_overflow_tracking`` 306
-times. The line and branch points that only the longer run reached (16 in
+coverage builds, took 1,162 s and 1,111 s at a load average of 5 to 12. Both lengths hit ``fifo_overflow_tracking``
+306 times. The line and branch points that only the longer run reached (16 in
 the L1/L5 build and 13 in the L1 build, C/N0 and lock statistics of the loop,
 the loop log and two DMA writer branches) were all hit by unit tests of the
 coverage list (``loop_reset``, ``loop_underrun`` and ``bus_dma_write`` among
