@@ -1,5 +1,6 @@
 +define+CPG_RAM_MACROS
 +incdir+../../../rtl
++incdir+.
 -F ../../macros/files_models.f
 ../../../rtl/cpg_ram_sp.v
 ../../../rtl/cpg_ram_1r1w.v
