@@ -266,6 +266,12 @@ Interrupt status bits (register ``IRQ_STATUS``):
    * - 17
      - ACQ_SAT
      - a search saturated a partial sum or a cell
+   * - 18
+     - FE_STATS
+     - a statistics window was released
+   * - 19
+     - RECORD
+     - a discriminator record was written
 
 Where requests meet
 -------------------
@@ -306,5 +312,6 @@ Where requests meet
 .. include:: interface/loop.rst
 .. include:: interface/chan.rst
 .. include:: interface/handover.rst
+.. include:: interface/aiding.rst
 .. include:: interface/meas.rst
 .. include:: interface/acq.rst

@@ -71,6 +71,7 @@
 `define CPG_CHAN_REFUSE_BAD_COMMAND 4'd4
 `define CPG_CHAN_REFUSE_TIME_BREAK 4'd5
 `define CPG_CHAN_REFUSE_ACTIVE 4'd11
+`define CPG_CHAN_REFUSE_NOT_RUNNING 4'd12
 
 // reasons of a state change
 `define CPG_CHAN_REASON_W 3

@@ -390,4 +390,64 @@
 `define CPG_SEARCH_REFUSED_LATE 4'd4
 `define CPG_SEARCH_TIME_BREAK 4'd5
 
+// ---------------------------------------------------------------------------
+// Vector-tracking aiding
+// ---------------------------------------------------------------------------
+// aiding word (channel register AIDING, loop word in force and pending word)
+`define CPG_AID_W 4
+`define CPG_AID_CODE 0
+`define CPG_AID_CARRIER 2:1
+`define CPG_AID_RECORD 3
+`define CPG_CARRIER_SCALAR 2'd0
+`define CPG_CARRIER_AIDED 2'd1
+`define CPG_CARRIER_EXTERNAL 2'd2
+
+// loop status bit: the integration ran with CODE or CARRIER not 0
+`define CPG_LSTAT_AIDED 24
+
+// offset part carried by a dump (the lane's state at the closing code epoch)
+`define CPG_DUMP_AIDED_W 752
+`define CPG_DUMP_FREQ_O 655:592
+`define CPG_DUMP_RATE_O 719:656
+`define CPG_DUMP_CODE_DLL 751:720
+
+// discriminator record: 8 beats of 128 bits, 32-bit words little-endian
+`define CPG_RING_DISC 8'd132
+`define CPG_DREC_BEATS 8
+`define CPG_DREC_W 1024
+`define CPG_DREC_CHANNEL 5:0
+`define CPG_DREC_RUN 15:8
+`define CPG_DREC_SEQ 23:16
+`define CPG_DREC_AIDING 27:24
+`define CPG_DREC_GATE_PLL 28
+`define CPG_DREC_GATE_FLL 29
+`define CPG_DREC_GATE_DLL 30
+`define CPG_DREC_FE_VALID 31
+`define CPG_DREC_INT_LEN 36:32
+`define CPG_DREC_MODE 38:37
+`define CPG_DREC_WIPED 39
+`define CPG_DREC_LOST 63:48
+`define CPG_DREC_LSTAT 95:64
+`define CPG_DREC_BLOCK 127:96
+`define CPG_DREC_COUNT 191:128
+`define CPG_DREC_PERIOD 223:192
+`define CPG_DREC_PHI 255:224
+`define CPG_DREC_FE 287:256
+`define CPG_DREC_DISC_CODE 319:288
+`define CPG_DREC_PROMPT_I 383:320
+`define CPG_DREC_PROMPT_Q 447:384
+`define CPG_DREC_NOISE 511:448
+`define CPG_DREC_DFREQ 575:512
+`define CPG_DREC_DRATE 639:576
+`define CPG_DREC_DCODE 671:640
+`define CPG_DREC_CODE_DLL 703:672
+`define CPG_DREC_FREQ_O 767:704
+`define CPG_DREC_RATE_O 831:768
+`define CPG_DREC_LOST_W 16
+`define CPG_DREC_FIFO_DEPTH 8
+
+// record write client and interrupt
+`define CPG_WR_LOOP 2
+`define CPG_IRQ_DISC_RECORD 19
+
 `endif

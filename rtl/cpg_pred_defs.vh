@@ -22,5 +22,6 @@
 
 // a target whose ring ran dry waits this many cycles (log2) before it is asked again
 `define CPG_PRED_RETRY_LOG2 10
+`define CPG_PRED_INFLIGHT 4
 
 `endif
