@@ -173,7 +173,7 @@
 // Correlator dump (lane to loop)
 // ---------------------------------------------------------------------------
 `define CPG_DUMP_ACC_W 432
-`define CPG_DUMP_W 592
+`define CPG_DUMP_W 752
 `define CPG_DUMP_ACC 431:0
 `define CPG_DUMP_CHANNEL 437:432
 `define CPG_DUMP_RUN 445:438
@@ -406,7 +406,6 @@
 `define CPG_LSTAT_AIDED 24
 
 // offset part carried by a dump (the lane's state at the closing code epoch)
-`define CPG_DUMP_AIDED_W 752
 `define CPG_DUMP_FREQ_O 655:592
 `define CPG_DUMP_RATE_O 719:656
 `define CPG_DUMP_CODE_DLL 751:720
