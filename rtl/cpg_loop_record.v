@@ -311,8 +311,8 @@ module cpg_loop_record #(
     store_q[STORE_W-1:32],
     head_lost_reg,
     8'd0,
-    store_q[7:0],
-    store_q[31:8],
+    store_q[31:24],
+    store_q[23:0],
     2'b00,
     head_channel_reg
   };

@@ -25,6 +25,14 @@ module cpg_loop_aiding_chk #(
   localparam AW = `CPG_AID_W;
   localparam BW = `CPG_BLOCK_W;
 
+  // A reset of one cycle is over before the assertions look at it, so they
+  // stay off for three cycles after every reset edge.
+  logic [2:0] reset_history;
+
+  always @(posedge clk) reset_history <= {reset_history[1:0], !rst_n};
+
+  wire quiet = !rst_n || (reset_history != 3'b000);
+
   // Shadow of every channel, built from the ports alone: the word in force,
   // and the aid not yet applied with its word and block
   logic [AW-1:0] force_word[NUM_CH];
@@ -70,43 +78,42 @@ module cpg_loop_aiding_chk #(
 
   // The first use at or after the block gets the pending word
   pending_applied_at_block :
-  assert property (@(posedge clk) disable iff (!rst_n) use_due |=> use_word == $past(use_pending))
+  assert property (@(posedge clk) disable iff (quiet) use_due |=> use_word == $past(use_pending))
   else $error("use at or after the pending block did not get the pending word");
 
   // A use before the block gets the word in force, never the pending word
   pending_not_before_block :
-  assert property (@(posedge clk) disable iff (!rst_n) use_armed && !use_due |=> use_word == $past(
+  assert property (@(posedge clk) disable iff (quiet) use_armed && !use_due |=> use_word == $past(
       use_force
   ))
   else $error("use before the pending block did not get the word in force");
 
   // Once applied, or with nothing pending, a use gets the word in force
   word_in_force :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      use_valid && !use_armed |=> use_word == $past(
+  assert property (@(posedge clk) disable iff (quiet) use_valid && !use_armed |=> use_word == $past(
       use_force
   ))
   else $error("use did not get the word in force");
 
   status_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (quiet)
       status_data == ((status_channel < NUM_CH) ? {armed[status_channel],
       armed[status_channel] ? armed_word[status_channel] : 4'd0, force_word[status_channel]} :
       9'd0))
   else $error("AIDING status of channel %0d disagrees with the shadow", status_channel);
 
   cover_applied :
-  cover property (@(posedge clk) disable iff (!rst_n) use_due);
+  cover property (@(posedge clk) disable iff (quiet) use_due);
 
   cover_applied_at_edge :
-  cover property (@(posedge clk) disable iff (!rst_n) use_due && use_distance == 32'h7FFF_FFFF);
+  cover property (@(posedge clk) disable iff (quiet) use_due && use_distance == 32'h7FFF_FFFF);
 
   cover_replaced :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (quiet)
       aid_valid && aid_channel < NUM_CH && armed[aid_channel]);
 
   cover_use_meets_aid :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (quiet)
       use_due && aid_valid && aid_channel == use_channel);
 
 endmodule

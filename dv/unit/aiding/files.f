@@ -6,3 +6,5 @@
 ../../checkers/cpg_fifo_sync_chk.sv
 ../../checkers/cpg_loop_aiding_chk.sv
 tb_loop_aiding.sv
+../../checkers/cpg_loop_record_chk.sv
+tb_loop_record.sv
