@@ -35,38 +35,40 @@ module cpg_loop_aiding_chk #(
 
   // Shadow of every channel, built from the ports alone: the word in force,
   // and the aid not yet applied with its word and block
-  logic [AW-1:0] force_word[NUM_CH];
-  logic [NUM_CH-1:0] armed;
-  logic [AW-1:0] armed_word[NUM_CH];
-  logic [BW-1:0] armed_block[NUM_CH];
+  localparam SLOTS = 1 << `CPG_CH_W;
 
-  wire use_ok = use_valid && (use_channel < NUM_CH);
+  logic [AW-1:0] force_word[SLOTS];
+  logic [SLOTS-1:0] armed;
+  logic [AW-1:0] armed_word[SLOTS];
+  logic [BW-1:0] armed_block[SLOTS];
+
+  wire use_ok = use_valid && (int'(use_channel) < NUM_CH);
   wire use_armed = use_ok && armed[use_channel];
   wire [BW-1:0] use_distance = use_block - armed_block[use_channel];
   wire use_due = use_armed && !use_distance[BW-1];
   wire [AW-1:0] use_pending = use_armed ? armed_word[use_channel] : '0;
   wire [AW-1:0] use_force = use_ok ? force_word[use_channel] : '0;
-  wire command_hit = cmd_valid && (cmd_channel < NUM_CH) &&
+  wire command_hit = cmd_valid && (int'(cmd_channel) < NUM_CH) &&
       (cmd_kind == `CPG_CMD_START || cmd_kind == `CPG_CMD_STOP);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       armed <= '0;
-      for (int c = 0; c < NUM_CH; c++) force_word[c] <= '0;
+      for (int c = 0; c < SLOTS; c++) force_word[c] <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (time_break) begin
           force_word[c] <= '0;
           armed[c] <= 1'b0;
-        end else if (command_hit && cmd_channel == c) begin
+        end else if (command_hit && int'(cmd_channel) == c) begin
           force_word[c] <= (cmd_kind == `CPG_CMD_START) ? cmd_aiding : '0;
           armed[c] <= 1'b0;
         end else begin
-          if (use_due && use_channel == c) begin
+          if (use_due && int'(use_channel) == c) begin
             force_word[c] <= armed_word[c];
             armed[c] <= 1'b0;
           end
-          if (aid_valid && aid_channel == c) begin
+          if (aid_valid && int'(aid_channel) == c) begin
             armed[c] <= 1'b1;
             armed_word[c] <= aid_word;
             armed_block[c] <= aid_block;
@@ -97,7 +99,7 @@ module cpg_loop_aiding_chk #(
 
   status_matches :
   assert property (@(posedge clk) disable iff (quiet)
-      status_data == ((status_channel < NUM_CH) ? {armed[status_channel],
+      status_data == ((int'(status_channel) < NUM_CH) ? {armed[status_channel],
       armed[status_channel] ? armed_word[status_channel] : 4'd0, force_word[status_channel]} :
       9'd0))
   else $error("AIDING status of channel %0d disagrees with the shadow", status_channel);
@@ -110,7 +112,7 @@ module cpg_loop_aiding_chk #(
 
   cover_replaced :
   cover property (@(posedge clk) disable iff (quiet)
-      aid_valid && aid_channel < NUM_CH && armed[aid_channel]);
+      aid_valid && int'(aid_channel) < NUM_CH && armed[aid_channel]);
 
   cover_use_meets_aid :
   cover property (@(posedge clk) disable iff (quiet)

@@ -118,15 +118,15 @@ module tb_loop_aiding #(
         end
       end
       status_checks++;
-      if (status_data !== model_status(status_channel)) begin
+      if (status_data !== model_status(int'(status_channel))) begin
         errors++;
         $error("status of channel %0d is %h, expected %h", status_channel, status_data,
-               model_status(status_channel));
+               model_status(int'(status_channel)));
       end
 
       expect_valid = use_valid;
       if (use_valid) begin
-        c = use_channel;
+        c = int'(use_channel);
         if (c >= NUM_CH) begin
           expect_word = '0;
         end else if (model_pend[c] && due(use_block, model_pend_block[c])) begin
@@ -144,8 +144,8 @@ module tb_loop_aiding #(
           model_pend[k]  = 1'b0;
         end
       end else begin
-        cc = cmd_channel;
-        ac = aid_channel;
+        cc = int'(cmd_channel);
+        ac = int'(aid_channel);
         command_hit = cmd_valid && cc < NUM_CH &&
             (cmd_kind == `CPG_CMD_START || cmd_kind == `CPG_CMD_STOP);
         if (command_hit) begin
@@ -178,7 +178,7 @@ module tb_loop_aiding #(
 
   task automatic send_cmd(int ch, logic [1:0] kind, logic [AW-1:0] word);
     cmd_valid   <= 1'b1;
-    cmd_channel <= ch;
+    cmd_channel <= CW'(ch);
     cmd_kind    <= kind;
     cmd_aiding  <= word;
     @(posedge clk);
@@ -187,7 +187,7 @@ module tb_loop_aiding #(
 
   task automatic send_aid(int ch, logic [AW-1:0] word, logic [BW-1:0] block);
     aid_valid   <= 1'b1;
-    aid_channel <= ch;
+    aid_channel <= CW'(ch);
     aid_word    <= word;
     aid_block   <= block;
     @(posedge clk);
@@ -196,9 +196,9 @@ module tb_loop_aiding #(
 
   task automatic send_use(int ch, logic [BW-1:0] block);
     use_valid <= 1'b1;
-    use_channel <= ch;
+    use_channel <= CW'(ch);
     use_block <= block;
-    status_channel <= ch;
+    status_channel <= CW'(ch);
     @(posedge clk);
     use_valid <= 1'b0;
   endtask
@@ -286,22 +286,22 @@ module tb_loop_aiding #(
       int hot = $urandom_range(0, 2);
       logic [BW-1:0] near = base + $urandom_range(0, 40) - 20;
       cmd_valid <= ($urandom_range(0, 99) < 8);
-      cmd_channel <= (hot == 0) ? $urandom_range(0, span) : $urandom_range(0, 2);
-      cmd_kind <= $urandom_range(0, 3);
-      cmd_aiding <= $urandom;
+      cmd_channel <= CW'((hot == 0) ? $urandom_range(0, span) : $urandom_range(0, 2));
+      cmd_kind <= 2'($urandom_range(0, 3));
+      cmd_aiding <= AW'($urandom);
       aid_valid <= ($urandom_range(0, 99) < 20);
-      aid_channel <= (hot == 1) ? $urandom_range(0, span) : $urandom_range(0, 2);
-      aid_word <= $urandom;
+      aid_channel <= CW'((hot == 1) ? $urandom_range(0, span) : $urandom_range(0, 2));
+      aid_word <= AW'($urandom);
       aid_block <= ($urandom_range(0, 9) == 0) ? near + 32'h8000_0000 : near;
       use_valid <= ($urandom_range(0, 99) < 50);
-      use_channel <= (hot == 2) ? $urandom_range(0, span) : $urandom_range(0, 2);
+      use_channel <= CW'((hot == 2) ? $urandom_range(0, span) : $urandom_range(0, 2));
       use_block <= ($urandom_range(
           0, 19
       ) == 0) ? base + 32'h7FFF_FFF0 + $urandom_range(
           0, 31
       ) : near;
       time_break <= ($urandom_range(0, 999) == 0);
-      status_channel <= $urandom_range(0, 63);
+      status_channel <= CW'($urandom_range(0, 63));
       if ($urandom_range(0, 3) == 0) base = base + 1;
       @(posedge clk);
       if ($urandom_range(0, 4999) == 0) do_reset();

@@ -122,19 +122,19 @@ module tb_loop_record #(
   endfunction
 
   // Record as it must reach the ring
-  function automatic logic [RW-1:0] image(record_t r);
-    logic [RW-1:0] x = r.data;
-    x[`CPG_DREC_LOST] = r.lost[15:0];
+  function automatic logic [RW-1:0] image(record_t entry);
+    logic [RW-1:0] x = entry.data;
+    x[`CPG_DREC_LOST] = entry.lost[15:0];
     x[7:6] = 2'b00;
     x[47:40] = 8'd0;
     x[RW-1:832] = '0;
     return x;
   endfunction
 
-  task automatic lose(record_t r, int amount);
-    true_lost[r.channel] += 1;
-    if (loss[r.channel] + amount > LOST_MAX) saturated[r.channel] = 1'b1;
-    loss[r.channel] = add_sat(loss[r.channel], amount);
+  task automatic lose(record_t entry, int amount);
+    true_lost[entry.channel] += 1;
+    if (loss[entry.channel] + amount > LOST_MAX) saturated[entry.channel] = 1'b1;
+    loss[entry.channel] = add_sat(loss[entry.channel], amount);
     model_lost++;
   endtask
 
@@ -155,7 +155,7 @@ module tb_loop_record #(
       // record intake
       if (rec_valid) begin
         r.data = rec_data;
-        r.channel = rec_data[`CPG_DREC_CHANNEL];
+        r.channel = int'(rec_data[`CPG_DREC_CHANNEL]);
         if (held.size() == DEPTH) begin
           if (r.channel >= NUM_CH) begin
             errors++;
@@ -266,7 +266,7 @@ module tb_loop_record #(
   task automatic random_record(int ch);
     logic [RW-1:0] x;
     for (int w = 0; w < RW / 32; w++) x[w*32+:32] = $urandom;
-    x[`CPG_DREC_CHANNEL] = ch;
+    x[`CPG_DREC_CHANNEL] = 6'(ch);
     rec_data <= x;
   endtask
 

@@ -71,3 +71,18 @@ record_reset_l1l5_FILES := dv/unit/aiding/files.f
 record_reset_l1l5_TOP := tb_loop_record_l1l5
 record_reset_l1l5_ARGS := +test=reset
 record_reset_l1l5_SEED := 12
+
+# the same testbenches on the second simulator
+TESTS += aiding_random_verilator
+aiding_random_verilator_FILES := dv/unit/aiding/files.f
+aiding_random_verilator_TOP := tb_loop_aiding
+aiding_random_verilator_ARGS := +test=random
+aiding_random_verilator_SEED := 13
+aiding_random_verilator_SIM := verilator
+
+TESTS += record_bursts_verilator
+record_bursts_verilator_FILES := dv/unit/aiding/files.f
+record_bursts_verilator_TOP := tb_loop_record
+record_bursts_verilator_ARGS := +test=bursts
+record_bursts_verilator_SEED := 14
+record_bursts_verilator_SIM := verilator
