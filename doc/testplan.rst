@@ -477,6 +477,77 @@ cycle.
 The bound checker asserts that every lookup is for a channel of the build and
 is answered exactly three cycles later, and covers two lookups in a row.
 
+Aiding word and record path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_loop_aiding`` drives ``cpg_loop_aiding`` alone and compares every use and
+every ``AIDING`` status read with a model of its own. The model takes the
+requests of one cycle in the order use, command, aid, time break, which is the
+order the unit defines for requests of the same channel that meet. The
+``_l1l5`` variants run the same tests with 36 channels.
+
+``tb_loop_record`` drives ``cpg_loop_record`` with records of random content
+and a bus responder that answers each request after a random wait, refuses
+some, takes beats at a random rate and answers some records with an error.
+The model keeps the records held, the loss count of every channel and the
+two counters. Every beat of every written record is compared with the record
+as it must reach the ring (``LOST`` from the model, words 26 to 31 and the
+unused bits zero). A test ends with one record per channel through a bus that
+takes everything, so the counts still held show in ``LOST``, and the sum of
+``LOST`` over a channel's written records must then equal its lost records
+when its count never saturated. ``RECORDS``, ``RECORDS_LOST`` and the number
+of RECORD pulses are compared whenever the unit is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``aiding_directed``
+     - A pending word at distances 0, 2^31 - 1 and 2^31 from its block and
+       one block before it, with blocks near 0, 2^31 and 2^32, a second aid
+       replacing the first before it takes effect, START, STOP and a time
+       break clearing a pending word, kinds 0 and 3 changing nothing, and a
+       use meeting an aid and a START of its channel.
+   * - ``aiding_random``
+     - 60,000 cycles of commands, aids, uses and rare time breaks and
+       resets, mostly on three channels so that they meet, with blocks close
+       to the pending block and near the 2^31 edge, and channels past the
+       last one.
+   * - ``record_bursts``
+     - 300 bursts of up to 30 records with random gaps, with the bus's wait,
+       refusal, error and data rates changed for every burst. The run fails
+       without a FIFO drop, a refusal and an error.
+   * - ``record_full``
+     - Back-to-back records on four channels against a slow bus, at least 100
+       FIFO drops.
+   * - ``record_saturation``
+     - 70,000 back-to-back records of one channel against a bus that refuses
+       every record, then a record that must carry ``LOST`` = 65535, with
+       ``RECORDS_LOST`` counting every loss.
+   * - ``record_reset``
+     - 40 resets of one to three cycles while records are requested,
+       streamed or waiting for their done, each followed by a record in the
+       first cycle after the reset that must be written whole.
+
+``aiding_random_verilator`` and ``record_bursts_verilator`` run
+``aiding_random`` and ``record_bursts`` on the second simulator.
+
+The bound checker of ``cpg_loop_aiding`` follows every channel from the ports
+and asserts that the first use at or after the pending block gets the pending
+word, that a use before it gets the word in force, that a use with nothing
+pending gets the word in force, and that the status read agrees. The checker
+of ``cpg_loop_record`` asserts that every record is pushed or dropped in the
+next cycle and dropped only with eight held, that the records in equal those
+written, lost and held, that the FIFO level follows pushes and releases, that
+one request is open at a time with the right ring and beat count, that an
+accepted record sends exactly eight beats before its done, and that RECORD
+pulses two cycles after each done without error. Cover points include a
+pending word applied at distance 2^31 - 1, an aid replacing a pending one,
+a FIFO drop, a refusal, an error and a push meeting a bus drop of any
+channel.
+
 PPS_EN next to a kept second
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

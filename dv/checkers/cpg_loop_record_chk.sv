@@ -20,7 +20,9 @@ module cpg_loop_record_chk (
     input                       in_push,
     input                       in_drop,
     input                       bus_drop,
-    input                       done_ok
+    input                       done_ok,
+    input [      `CPG_CH_W-1:0] in_channel,
+    input [      `CPG_CH_W-1:0] bus_channel
 );
 
   localparam DEPTH = `CPG_DREC_FIFO_DEPTH;
@@ -160,7 +162,8 @@ module cpg_loop_record_chk (
   cover property (@(posedge clk) disable iff (quiet) wr_done_valid && wr_done_error);
 
   cover_push_meets_bus_drop :
-  cover property (@(posedge clk) disable iff (quiet) in_push && bus_drop);
+  cover property (@(posedge clk) disable iff (quiet)
+      in_push && bus_drop && in_channel == bus_channel);
 
 endmodule
 
@@ -184,5 +187,7 @@ bind cpg_loop_record cpg_loop_record_chk u_cpg_loop_record_chk (
     .in_push      (in_push_reg),
     .in_drop      (in_drop_reg),
     .bus_drop     (bus_drop_reg),
-    .done_ok      (done_ok_reg)
+    .done_ok      (done_ok_reg),
+    .in_channel   (in_channel_reg),
+    .bus_channel  (bus_channel_reg)
 );

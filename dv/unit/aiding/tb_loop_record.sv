@@ -90,6 +90,7 @@ module tb_loop_record #(
   int failed;
   int fifo_drops;
   int max_lost_seen;
+  int same_channel_meets;
 
   record_t r;
   record_t popped;
@@ -244,6 +245,8 @@ module tb_loop_record #(
       end
 
       if (irq_record) irq_count++;
+      if (u_dut.in_push_reg && u_dut.bus_drop_reg && u_dut.in_channel_reg == u_dut.bus_channel_reg)
+        same_channel_meets++;
     end
   end
 
@@ -394,6 +397,7 @@ module tb_loop_record #(
     failed = 0;
     fifo_drops = 0;
     max_lost_seen = 0;
+    same_channel_meets = 0;
     rec_valid = 1'b0;
     rec_data = '0;
     wr_req_accept = 1'b0;
@@ -405,9 +409,9 @@ module tb_loop_record #(
     if (test_name == "bursts") begin
       test_bursts(300);
       flush_counts("bursts");
-      if (fifo_drops == 0 || refused == 0 || failed == 0) begin
+      if (fifo_drops == 0 || refused == 0 || failed == 0 || same_channel_meets == 0) begin
         errors++;
-        $error("no FIFO drop, refusal or error in the run");
+        $error("no FIFO drop, refusal, error or push meeting a drop of its channel");
       end
     end else if (test_name == "full") begin
       test_full();
@@ -426,6 +430,7 @@ module tb_loop_record #(
 
     $display("written %0d, refused %0d, failed %0d, dropped at the FIFO %0d, largest LOST %0d",
              written, refused, failed, fifo_drops, max_lost_seen);
+    $display("pushes meeting a drop of their channel %0d", same_channel_meets);
     if (errors == 0 && written > 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");
     $finish;
