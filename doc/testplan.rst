@@ -1052,6 +1052,20 @@ assertion in the bound checkers, so the simulation tests check it too.
        register writes move a pointer only while the ring is disabled and
        idle; no commit in the table names an invalid ring
      - one table entry followed, unbounded (k-induction, depth 4)
+   * - ``loop_aiding``
+     - for one channel followed from the ports, with free requests on every
+       other channel: after an aid for block ``b`` the first use at or after
+       ``b`` gets the aid's word, later uses get it as the word in force, no
+       use before ``b`` gets anything but the word in force, until the next
+       START, STOP, aid or time break; the ``AIDING`` status agrees
+     - 24 and 36 channels, unbounded (k-induction, depth 5)
+   * - ``loop_record``
+     - every record is written, counted in ``RECORDS_LOST`` or still held,
+       a record is dropped only with eight held, one request is open at a
+       time, and every accepted record sends exactly eight beats, none of
+       them waiting more than three cycles on the unit, before its done
+     - 24 and 36 channels, free bus within the write client protocol,
+       unbounded (k-induction, depth 14)
    * - ``tables`` (ctab, mbox)
      - one grant at a time to a lane that asks, one answer per grant, the
        answer the last value written before the grant (mailbox: zero after a

@@ -9,6 +9,7 @@
 // is read. The channel's count is taken one cycle after the record is written,
 // so a record only leaves the FIFO from the second cycle after it came in.
 `include "cpg_defs.vh"
+`include "cpg_ram_defs.vh"
 
 module cpg_loop_record #(
     parameter NUM_CH = 24
@@ -61,6 +62,8 @@ module cpg_loop_record #(
   localparam BODY_MSB = 831;
   localparam STORE_W = (BODY_MSB - BODY_LSB + 1) + 8 + 24;
   localparam IMAGE_PAD = `CPG_DREC_W - (BODY_MSB + 1);
+  localparam PARTS = (STORE_W * DEPTH + `CPG_RAM_FLOP_BITS - 1) / `CPG_RAM_FLOP_BITS;
+  localparam PART_W = (STORE_W + PARTS - 1) / PARTS;
 
   // Beat FIFO ahead of the bus
   localparam BEAT_FIFO_DEPTH = 4;
@@ -289,21 +292,34 @@ module cpg_loop_record #(
   end
 
   // Payload RAM
+  // The payload is split into parts of at most the wrapper's flop limit, so
+  // that each part is built from flops. Eight rows would use a small part of
+  // every macro row of a tile, and the flops take far less area.
   wire [STORE_W-1:0] store_q;
+  wire [PARTS*PART_W-1:0] store_wide = {{(PARTS * PART_W - STORE_W) {1'b0}}, store_data};
+  wire [PARTS*PART_W-1:0] store_q_wide;
 
-  cpg_ram_1r1w #(
-      .WIDTH (STORE_W),
-      .DEPTH (DEPTH),
-      .ADDR_W(PTR_W)
-  ) u_payload (
-      .clk    (clk),
-      .wr_en  (alloc),
-      .wr_addr(alloc_ptr_reg),
-      .wr_data(store_data),
-      .rd_en  (issue),
-      .rd_addr(head_ptr_reg),
-      .rd_data(store_q)
-  );
+  genvar p;
+
+  generate
+    for (p = 0; p < PARTS; p = p + 1) begin : g_part
+      cpg_ram_1r1w #(
+          .WIDTH (PART_W),
+          .DEPTH (DEPTH),
+          .ADDR_W(PTR_W)
+      ) u_payload (
+          .clk    (clk),
+          .wr_en  (alloc),
+          .wr_addr(alloc_ptr_reg),
+          .wr_data(store_wide[p*PART_W+:PART_W]),
+          .rd_en  (issue),
+          .rd_addr(head_ptr_reg),
+          .rd_data(store_q_wide[p*PART_W+:PART_W])
+      );
+    end
+  endgenerate
+
+  assign store_q = store_q_wide[STORE_W-1:0];
 
   // Beat assembly
   wire [`CPG_DREC_W-1:0] image = {
