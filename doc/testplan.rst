@@ -483,8 +483,7 @@ Aiding word and record path
 ``tb_loop_aiding`` drives ``cpg_loop_aiding`` alone and compares every use and
 every ``AIDING`` status read with a model of its own. The model takes the
 requests of one cycle in the order use, command, aid, time break, which is the
-order the unit defines for requests of the same channel that meet. The
-``_l1l5`` variants run the same tests with 36 channels.
+order the unit defines for requests of the same channel that meet.
 
 ``tb_loop_record`` drives ``cpg_loop_record`` with records of random content
 and a bus responder that answers each request after a random wait, refuses
@@ -531,7 +530,8 @@ of RECORD pulses are compared whenever the unit is idle.
        streamed or waiting for their done, each followed by a record in the
        first cycle after the reset that must be written whole.
 
-``aiding_random_verilator`` and ``record_bursts_verilator`` run
+Every test also runs with 36 channels under the same name with ``_l1l5``
+appended. ``aiding_random_verilator`` and ``record_bursts_verilator`` run
 ``aiding_random`` and ``record_bursts`` on the second simulator.
 
 The bound checker of ``cpg_loop_aiding`` follows every channel from the ports

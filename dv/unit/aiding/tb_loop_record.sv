@@ -91,6 +91,8 @@ module tb_loop_record #(
   int fifo_drops;
   int max_lost_seen;
   int same_channel_meets;
+  int resets_streaming;
+  int resets_busy;
 
   record_t r;
   record_t popped;
@@ -259,6 +261,8 @@ module tb_loop_record #(
   endtask
 
   task automatic do_reset(int length);
+    if (u_dut.state_reg == 2'd2) resets_streaming++;
+    if (u_dut.state_reg != 2'd0) resets_busy++;
     rst_n <= 1'b0;
     rec_valid <= 1'b0;
     repeat (length) @(posedge clk);
@@ -398,6 +402,8 @@ module tb_loop_record #(
     fifo_drops = 0;
     max_lost_seen = 0;
     same_channel_meets = 0;
+    resets_streaming = 0;
+    resets_busy = 0;
     rec_valid = 1'b0;
     rec_data = '0;
     wr_req_accept = 1'b0;
@@ -423,6 +429,12 @@ module tb_loop_record #(
       test_saturation();
     end else if (test_name == "reset") begin
       test_reset();
+      $display("resets with a record on the bus %0d, while streaming %0d", resets_busy,
+               resets_streaming);
+      if (resets_streaming < 5) begin
+        errors++;
+        $error("only %0d resets while a record was streamed", resets_streaming);
+      end
     end else begin
       errors++;
       $error("unknown test %s", test_name);
