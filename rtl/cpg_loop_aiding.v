@@ -61,13 +61,28 @@ module cpg_loop_aiding #(
   wire use_ok = use_valid && (use_channel < CH_LIMIT);
 
   // Use lookup
+  // Every channel compares its own pending block, so the decision to apply a
+  // word does not wait for the channel mux and the subtraction in series.
   wire [IDX_W-1:0] use_index = use_channel[IDX_W-1:0];
   wire [AW-1:0] use_force = use_ok ? force_reg[use_index] : {AW{1'b0}};
   wire [AW-1:0] use_pend_word = use_ok ? pend_word_reg[use_index] : {AW{1'b0}};
-  wire [BW-1:0] use_pend_block = use_ok ? pend_block_reg[use_index] : {BW{1'b0}};
-  wire use_pend_valid = use_ok && pend_valid_reg[use_index];
-  wire [BW-1:0] use_distance = use_block - use_pend_block;
-  wire use_apply = use_pend_valid && !use_distance[BW-1];
+  wire [NUM_CH-1:0] apply_hit;
+
+  genvar g;
+
+  generate
+    for (g = 0; g < NUM_CH; g = g + 1) begin : g_due
+      localparam [31:0] CH_WORD = g;
+      localparam [`CPG_CH_W-1:0] CH = CH_WORD[`CPG_CH_W-1:0];
+
+      wire [BW-1:0] distance = use_block - pend_block_reg[g];
+
+      assign apply_hit[g] = use_valid && (use_channel == CH) && pend_valid_reg[g] &&
+          !distance[BW-1];
+    end
+  endgenerate
+
+  wire use_apply = |apply_hit;
 
   integer c;
 
@@ -91,7 +106,7 @@ module cpg_loop_aiding #(
           force_reg[c]      <= start_valid ? cmd_aiding : {AW{1'b0}};
           pend_valid_reg[c] <= 1'b0;
         end else begin
-          if (use_apply && use_channel == c[`CPG_CH_W-1:0]) begin
+          if (apply_hit[c]) begin
             force_reg[c]      <= use_pend_word;
             pend_valid_reg[c] <= 1'b0;
           end
