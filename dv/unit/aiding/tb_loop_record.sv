@@ -284,6 +284,20 @@ module tb_loop_record #(
     rec_valid <= 1'b0;
   endtask
 
+  task automatic wait_cycles(int count);
+    for (int i = 0; i < count; i++) @(posedge clk);
+  endtask
+
+  // Back-to-back records on channels 0 to last_channel
+  task automatic send_burst(int count, int last_channel);
+    for (int i = 0; i < count; i++) begin
+      rec_valid <= 1'b1;
+      random_record($urandom_range(0, last_channel));
+      @(posedge clk);
+    end
+    rec_valid <= 1'b0;
+  endtask
+
   // Wait until the unit is idle and compare the counters
   task automatic drain_and_check(string what);
     int quiet = 0;
@@ -317,9 +331,9 @@ module tb_loop_record #(
                       0, 2));
         @(posedge clk);
         rec_valid <= 1'b0;
-        if ($urandom_range(0, 2) == 0) repeat ($urandom_range(0, gap_max)) @(posedge clk);
+        if ($urandom_range(0, 2) == 0) wait_cycles($urandom_range(0, gap_max));
       end
-      repeat ($urandom_range(0, 200)) @(posedge clk);
+      wait_cycles($urandom_range(0, 200));
     end
   endtask
 
@@ -366,8 +380,8 @@ module tb_loop_record #(
   task automatic test_full();
     set_bus(30, 10, 10, 30, 20);
     for (int round = 0; round < 20; round++) begin
-      repeat ($urandom_range(9, 40)) send_record($urandom_range(0, 3));
-      repeat ($urandom_range(0, 300)) @(posedge clk);
+      send_burst($urandom_range(9, 40), 3);
+      wait_cycles($urandom_range(0, 300));
     end
     flush_counts("full");
   endtask
@@ -377,8 +391,8 @@ module tb_loop_record #(
   task automatic test_reset();
     for (int i = 0; i < 40; i++) begin
       set_bus($urandom_range(0, 10), 10, 10, $urandom_range(10, 100), 10);
-      repeat ($urandom_range(1, 12)) send_record($urandom_range(0, NUM_CH - 1));
-      repeat ($urandom_range(0, 60)) @(posedge clk);
+      send_burst($urandom_range(1, 12), NUM_CH - 1);
+      wait_cycles($urandom_range(0, 60));
       do_reset($urandom_range(1, 3));
       set_bus(2, 0, 0, 100, 3);
       send_record($urandom_range(0, NUM_CH - 1));
