@@ -7,7 +7,9 @@
 // write of a command is answered only after its commit or refusal. A HANDOVER
 // commits in two steps: the channel enters HANDOVER and the request goes to the
 // fast-forward engine, and the engine's answer comes back through this engine
-// as a START at the armed block, or as a drop back to IDLE.
+// as a START at the armed block, or as a drop back to IDLE. An AIDING changes
+// no channel state. It hands the staged aiding word and its block to the loop,
+// and with FLUSH it holds the register answer until cpg_pred has moved the ring.
 `include "cpg_defs.vh"
 `include "cpg_chan_defs.vh"
 
@@ -51,9 +53,22 @@ module cpg_chan #(
     output [  `CPG_RUN_W-1:0] loop_cmd_run,
     output [             1:0] loop_cmd_kind,
     output [ `CPG_MODE_W-1:0] loop_cmd_mode,
+    output [  `CPG_AID_W-1:0] loop_cmd_aiding,
     input                     lstat_valid,
     input  [   `CPG_CH_W-1:0] lstat_channel,
     input  [`CPG_LSTAT_W-1:0] lstat_data,
+
+    // aiding changes to the loop
+    output                    loop_aid_valid,
+    output [   `CPG_CH_W-1:0] loop_aid_channel,
+    output [  `CPG_AID_W-1:0] loop_aid_word,
+    output [`CPG_BLOCK_W-1:0] loop_aid_block,
+
+    // prediction flush
+    output                     flush_valid,
+    output [`CPG_TARGET_W-1:0] flush_target,
+    output [ `CPG_BLOCK_W-1:0] flush_block,
+    input                      flush_done,
 
     // handover result lookup
     output                   ho_req_valid,
@@ -119,7 +134,14 @@ module cpg_chan #(
   localparam [3:0] E_CMD_COMMIT = 4'd6;
   localparam [3:0] E_LOSS = 4'd7;
   localparam [3:0] E_HANDOVER = 4'd8;
+  localparam [3:0] E_FLUSH = 4'd9;
   localparam [4:0] HANDOVER_READS = 5'd24;
+  localparam [4:0] AIDING_READS = 5'd1;
+
+  // A flush that cpg_pred has not finished by this age of the request is
+  // answered anyway, so that the register port keeps its 64-cycle limit.
+  localparam [5:0] FLUSH_ANSWER_AGE = 6'd56;
+  localparam [1:0] CARRIER_RESERVED = 2'd3;
 
   // Register the time break before it fans out to every channel and into the
   // mailbox grant, which the lanes see combinationally.
@@ -180,10 +202,12 @@ module cpg_chan #(
   wire word_status = (req_word == `CPG_CHREG_STATUS);
   wire word_result = (req_word == `CPG_CHREG_RESULT);
   wire word_last_block = (req_word == `CPG_CHREG_LAST_BLOCK);
+  wire word_aiding = (req_word == `CPG_CHREG_AIDING);
   wire word_staged = (req_word == `CPG_CHREG_BLOCK) || (req_word == `CPG_CHREG_MODE) ||
       (req_word == `CPG_CHREG_HANDOVER) ||
       ((req_word >= `CPG_CHREG_STATE_FIRST) && (req_word <= `CPG_CHREG_STATE_LAST));
-  wire word_mapped = word_cmd || word_status || word_result || word_last_block || word_staged;
+  wire word_mapped = word_cmd || word_status || word_result || word_last_block || word_staged ||
+      word_aiding;
   wire word_read_only = word_status || word_result || word_last_block;
 
   // staging RAM word of a register
@@ -242,6 +266,7 @@ module cpg_chan #(
   reg  [                `CPG_CH_W-1:0] commit_channel;
   reg  [       `CPG_CHAN_COMMIT_W-1:0] commit_kind;
   wire [              `CPG_MODE_W-1:0] commit_mode;
+  wire [               `CPG_AID_W-1:0] commit_aiding;
   wire                                 state_event;
   wire [                         31:0] losses;
   wire [                         31:0] breaks;
@@ -267,6 +292,7 @@ module cpg_chan #(
       .commit_channel  (commit_channel),
       .commit_kind     (commit_kind),
       .commit_mode     (commit_mode),
+      .commit_aiding   (commit_aiding),
       .state           (ch_state),
       .reason          (ch_reason),
       .run             (ch_run),
@@ -278,6 +304,7 @@ module cpg_chan #(
       .loop_cmd_run    (loop_cmd_run),
       .loop_cmd_kind   (loop_cmd_kind),
       .loop_cmd_mode   (loop_cmd_mode),
+      .loop_cmd_aiding (loop_cmd_aiding),
       .state_event     (state_event),
       .losses          (losses),
       .breaks          (breaks)
@@ -291,8 +318,9 @@ module cpg_chan #(
   reg prefer_loss_reg;
   reg break_seen_reg;
   reg [`CPG_CH_W-1:0] engine_ch_reg;
-  reg [1:0] cmd_kind_reg;
+  reg [`CPG_CHAN_CMD_W-1:0] cmd_kind_reg;
   reg cmd_next_reg;
+  reg cmd_flush_reg;
   reg [4:0] read_index_reg;
   reg [4:0] read_count_reg;
   reg capture_valid_reg;
@@ -301,7 +329,7 @@ module cpg_chan #(
   reg [STATE_WORDS*32-1:0] stage_words_reg;
   reg [`CPG_BLOCK_W-1:0] block_used_reg;
   reg [`CPG_CHAN_REFUSE_W-1:0] refuse_reg;
-  reg [7:0] result_reg[0:NUM_CH-1];
+  reg [`CPG_CHAN_RESULT_W-1:0] result_reg[0:NUM_CH-1];
   reg [NUM_CH-1:0] last_block_valid_reg;
   reg [31:0] accepted_reg;
   reg [31:0] refused_reg;
@@ -316,6 +344,16 @@ module cpg_chan #(
   reg rsp_valid_reg;
   reg [`CPG_REG_DATA_W-1:0] rsp_rdata_reg;
   reg rsp_error_reg;
+  reg [5:0] req_age_reg;
+  reg [`CPG_AID_W-1:0] aid_stage_reg[0:NUM_CH-1];
+  reg flush_wait_reg;
+  reg loop_aid_valid_reg;
+  reg [`CPG_CH_W-1:0] loop_aid_channel_reg;
+  reg [`CPG_AID_W-1:0] loop_aid_word_reg;
+  reg [`CPG_BLOCK_W-1:0] loop_aid_block_reg;
+  reg flush_valid_reg;
+  reg [`CPG_TARGET_W-1:0] flush_target_reg;
+  reg [`CPG_BLOCK_W-1:0] flush_block_reg;
 
   wire [INDEX_W-1:0] engine_index = engine_ch_reg[INDEX_W-1:0];
   wire engine_loss_pending = (engine_index <= LAST_INDEX) ? ch_loss_pending[engine_index] : 1'b0;
@@ -366,6 +404,18 @@ module cpg_chan #(
   wire commit_fire;
   wire commit_start = (commit_kind == `CPG_CHAN_COMMIT_START);
   wire command_handover = (cmd_kind_reg == `CPG_CHAN_CMD_HANDOVER);
+  wire command_aiding = (cmd_kind_reg == `CPG_CHAN_CMD_AIDING);
+  wire command_known = (cmd_kind_reg != `CPG_CHAN_CMD_NONE) &&
+      (cmd_kind_reg <= `CPG_CHAN_CMD_AIDING);
+  wire engine_active = (engine_state == `CPG_CH_PULL_IN) ||
+      (engine_state == `CPG_CH_PLL_LOCK) || (engine_state == `CPG_CH_TRACKING);
+  wire [`CPG_AID_W-1:0] engine_aiding =
+      (engine_index <= LAST_INDEX) ? aid_stage_reg[engine_index] : {`CPG_AID_W{1'b0}};
+
+  // The state can leave the running ones between the check and the commit,
+  // when a status word reports a loss, so an AIDING looks at it again there.
+  wire aiding_commit = (engine_reg == E_CMD_COMMIT) && command_aiding;
+  wire aiding_lapsed = aiding_commit && !engine_active;
 
   // handover engine
   wire ff_req_ready;
@@ -423,8 +473,10 @@ module cpg_chan #(
       .seg_pop_target (seg_pop_target)
   );
 
-  // LAST_BLOCK follows every commit that writes a START or STOP entry
-  wire last_block_write = commit_fire && (((engine_reg == E_CMD_COMMIT) && !command_handover) ||
+  // LAST_BLOCK follows every commit that writes a START or STOP entry, and
+  // every accepted AIDING
+  wire last_block_write = commit_fire && !aiding_lapsed &&
+      (((engine_reg == E_CMD_COMMIT) && !command_handover) ||
       ((engine_reg == E_HANDOVER) && ff_done_ok));
 
   // staging RAM
@@ -475,14 +527,18 @@ module cpg_chan #(
       ((engine_reg == E_LOSS) && engine_loss_pending) || handover_held;
   assign commit_fire = commit_wanted && commit_ready && !break_reg && !break_seen_reg;
 
+  // an AIDING commits to the loop only, never to the channel state
+  wire aid_fire = commit_fire && aiding_commit && !aiding_lapsed;
+  wire flush_fire = aid_fire && cmd_flush_reg;
+
   always @* begin
-    commit_valid   = commit_fire;
+    commit_valid   = commit_fire && !aiding_commit;
     commit_channel = engine_ch_reg;
     if (engine_reg == E_LOSS) begin
       commit_kind = `CPG_CHAN_COMMIT_LOSS;
     end else if (engine_reg == E_HANDOVER) begin
       commit_kind = ff_done_ok ? `CPG_CHAN_COMMIT_START : `CPG_CHAN_COMMIT_DROP;
-    end else if (cmd_kind_reg == `CPG_CMD_START) begin
+    end else if (cmd_kind_reg == `CPG_CHAN_CMD_START) begin
       commit_kind = `CPG_CHAN_COMMIT_START;
     end else if (command_handover) begin
       commit_kind = `CPG_CHAN_COMMIT_HANDOVER;
@@ -492,10 +548,11 @@ module cpg_chan #(
   end
 
   // a handed-over channel starts in pull-in
-  assign commit_mode = (engine_reg == E_HANDOVER) ? `CPG_MODE_FLL : cmd_mode_reg;
+  assign commit_mode   = (engine_reg == E_HANDOVER) ? `CPG_MODE_FLL : cmd_mode_reg;
+  assign commit_aiding = engine_aiding;
 
   // mailbox entry of a commit
-  wire entry_write = commit_fire && (commit_kind != `CPG_CHAN_COMMIT_HANDOVER) &&
+  wire entry_write = commit_valid && (commit_kind != `CPG_CHAN_COMMIT_HANDOVER) &&
       (commit_kind != `CPG_CHAN_COMMIT_DROP);
   wire [`CPG_NCO_STATE_W-1:0] start_state;
   wire [`CPG_NCO_STATE_W-1:0] entry_start_state = (engine_reg == E_HANDOVER) ? ff_done_state :
@@ -608,13 +665,23 @@ module cpg_chan #(
     end else if (word_status) begin
       flop_rdata = req_status;
     end else if (word_result) begin
-      flop_rdata = {24'd0, (req_index <= LAST_INDEX) ? result_reg[req_index] : 8'd0};
+      flop_rdata = {
+        {(32 - `CPG_CHAN_RESULT_W) {1'b0}},
+        (req_index <= LAST_INDEX) ? result_reg[req_index] : {`CPG_CHAN_RESULT_W{1'b0}}
+      };
+    end else if (word_aiding) begin
+      flop_rdata = {
+        {(32 - `CPG_AID_W) {1'b0}},
+        (req_index <= LAST_INDEX) ? aid_stage_reg[req_index] : {`CPG_AID_W{1'b0}}
+      };
     end
   end
 
   // request outcome in E_REQUEST
+  wire aiding_reserved = word_aiding && req_write_reg &&
+      (req_wdata_reg[`CPG_AID_CARRIER] == CARRIER_RESERVED);
   wire req_error = req_global ? (!global_mapped || (req_write_reg && !global_lock_config)) :
-      (!req_ch_ok || !word_mapped || (req_write_reg && word_read_only));
+      (!req_ch_ok || !word_mapped || (req_write_reg && word_read_only) || aiding_reserved);
   wire req_ram_read = !req_global && !req_write_reg && (word_staged || word_last_block);
   wire req_command = !req_global && req_write_reg && word_cmd;
 
@@ -653,7 +720,15 @@ module cpg_chan #(
       E_CMD_LAST: engine_next = E_CMD_CHECK;
       E_CMD_CHECK: engine_next = E_CMD_COMMIT;
       E_CMD_COMMIT: begin
-        if (refuse_reg != `CPG_CHAN_REFUSE_NONE || break_seen_reg || break_reg || commit_fire) begin
+        if (flush_fire) begin
+          engine_next = E_FLUSH;
+        end else if (refuse_reg != `CPG_CHAN_REFUSE_NONE || break_seen_reg || break_reg ||
+                     commit_fire) begin
+          engine_next = E_IDLE;
+        end
+      end
+      E_FLUSH: begin
+        if (flush_done || req_age_reg >= FLUSH_ANSWER_AGE) begin
           engine_next = E_IDLE;
         end
       end
@@ -671,10 +746,23 @@ module cpg_chan #(
     endcase
   end
 
-  wire [1:0] req_kind = req_wdata_reg[`CPG_CHAN_CMD_KIND];
-  wire command_done = (engine_reg == E_CMD_COMMIT) && (engine_next == E_IDLE);
-  wire [`CPG_CHAN_REFUSE_W-1:0] final_refuse = (refuse_reg != `CPG_CHAN_REFUSE_NONE) ? refuse_reg :
-      (commit_fire ? `CPG_CHAN_REFUSE_NONE : `CPG_CHAN_REFUSE_TIME_BREAK);
+  wire [`CPG_CHAN_CMD_W-1:0] req_kind = req_wdata_reg[`CPG_CHAN_CMD_KIND];
+  wire command_done = (engine_reg == E_CMD_COMMIT) && (engine_next != E_CMD_COMMIT);
+  wire command_answer = (command_done && (engine_next == E_IDLE)) ||
+      ((engine_reg == E_FLUSH) && (engine_next == E_IDLE));
+  reg [`CPG_CHAN_REFUSE_W-1:0] final_refuse;
+
+  always @* begin
+    if (refuse_reg != `CPG_CHAN_REFUSE_NONE) begin
+      final_refuse = refuse_reg;
+    end else if (!commit_fire) begin
+      final_refuse = `CPG_CHAN_REFUSE_TIME_BREAK;
+    end else if (aiding_lapsed) begin
+      final_refuse = `CPG_CHAN_REFUSE_NOT_RUNNING;
+    end else begin
+      final_refuse = `CPG_CHAN_REFUSE_NONE;
+    end
+  end
   wire handover_done = (engine_reg == E_HANDOVER) && (engine_next == E_IDLE);
   wire handover_kept = commit_fire && ff_done_ok;
   wire [3:0] handover_code = commit_fire ? ff_done_reason : `CPG_CHAN_REFUSE_TIME_BREAK;
@@ -686,8 +774,9 @@ module cpg_chan #(
       prefer_loss_reg      <= 1'b0;
       break_seen_reg       <= 1'b0;
       engine_ch_reg        <= {`CPG_CH_W{1'b0}};
-      cmd_kind_reg         <= `CPG_CMD_NONE;
+      cmd_kind_reg         <= `CPG_CHAN_CMD_NONE;
       cmd_next_reg         <= 1'b0;
+      cmd_flush_reg        <= 1'b0;
       cmd_mode_reg         <= `CPG_MODE_OFF;
       read_index_reg       <= 5'd0;
       read_count_reg       <= 5'd0;
@@ -717,8 +806,18 @@ module cpg_chan #(
       fll_count_reg        <= `CPG_CHAN_FLL_COUNT_RESET;
       pll_count_reg        <= `CPG_CHAN_PLL_COUNT_RESET;
       unlock_count_reg     <= `CPG_CHAN_UNLOCK_COUNT_RESET;
+      req_age_reg          <= 6'd0;
+      flush_wait_reg       <= 1'b0;
+      loop_aid_valid_reg   <= 1'b0;
+      loop_aid_channel_reg <= {`CPG_CH_W{1'b0}};
+      loop_aid_word_reg    <= {`CPG_AID_W{1'b0}};
+      loop_aid_block_reg   <= {`CPG_BLOCK_W{1'b0}};
+      flush_valid_reg      <= 1'b0;
+      flush_target_reg     <= {`CPG_TARGET_W{1'b0}};
+      flush_block_reg      <= {`CPG_BLOCK_W{1'b0}};
       for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-        result_reg[ch] <= 8'd0;
+        result_reg[ch]    <= {`CPG_CHAN_RESULT_W{1'b0}};
+        aid_stage_reg[ch] <= {`CPG_AID_W{1'b0}};
       end
     end else begin
       engine_reg        <= engine_next;
@@ -728,12 +827,33 @@ module cpg_chan #(
       capture_valid_reg <= (engine_reg == E_CMD_READ) && (read_count_reg != 5'd0);
       capture_index_reg <= read_index_reg;
 
-      // request latch
+      // request latch and age
       if (reg_req_valid) begin
         req_pending_reg <= 1'b1;
         req_write_reg   <= reg_req_write;
         req_addr_reg    <= reg_req_addr;
         req_wdata_reg   <= reg_req_wdata;
+        req_age_reg     <= 6'd0;
+      end else if (req_pending_reg && req_age_reg != 6'h3f) begin
+        req_age_reg <= req_age_reg + 6'd1;
+      end
+
+      // aiding change and flush pulses
+      loop_aid_valid_reg <= aid_fire;
+      flush_valid_reg    <= flush_fire;
+      if (aid_fire) begin
+        loop_aid_channel_reg <= engine_ch_reg;
+        loop_aid_word_reg    <= engine_aiding;
+        loop_aid_block_reg   <= block_used_reg;
+      end
+      if (flush_fire) begin
+        flush_target_reg <= engine_ch_reg;
+        flush_block_reg  <= block_used_reg;
+      end
+      if (flush_fire) begin
+        flush_wait_reg <= 1'b1;
+      end else if (flush_done) begin
+        flush_wait_reg <= 1'b0;
       end
 
       // time break seen by a command in progress
@@ -772,14 +892,17 @@ module cpg_chan #(
           end else if (req_command) begin
             cmd_kind_reg   <= req_kind;
             cmd_next_reg   <= req_wdata_reg[`CPG_CHAN_CMD_NEXT];
+            cmd_flush_reg  <= req_wdata_reg[`CPG_CHAN_CMD_FLUSH];
             read_index_reg <= 5'd0;
-            if (req_kind == `CPG_CMD_START) begin
+            if (req_kind == `CPG_CHAN_CMD_START) begin
               read_count_reg <= START_READS;
-            end else if (req_kind == `CPG_CMD_STOP) begin
+            end else if (req_kind == `CPG_CHAN_CMD_STOP) begin
               read_count_reg <= STOP_READS;
             end else if (req_kind == `CPG_CHAN_CMD_HANDOVER) begin
               read_index_reg <= `CPG_CHAN_STAGE_HANDOVER;
               read_count_reg <= HANDOVER_READS;
+            end else if (req_kind == `CPG_CHAN_CMD_AIDING) begin
+              read_count_reg <= AIDING_READS;
             end else begin
               read_count_reg <= 5'd0;
             end
@@ -791,6 +914,9 @@ module cpg_chan #(
               fll_count_reg    <= req_wdata_reg[7:0];
               pll_count_reg    <= req_wdata_reg[15:8];
               unlock_count_reg <= req_wdata_reg[23:16];
+            end
+            if (!req_global && word_aiding && req_write_reg) begin
+              aid_stage_reg[req_index] <= req_wdata_reg[`CPG_AID_W-1:0];
             end
           end
         end
@@ -808,9 +934,9 @@ module cpg_chan #(
         E_CMD_CHECK: begin
           block_used_reg <= cmd_block_reg;
           refuse_reg     <= `CPG_CHAN_REFUSE_NONE;
-          if (cmd_kind_reg != `CPG_CMD_NONE && engine_state == `CPG_CH_HANDOVER) begin
+          if (command_known && engine_state == `CPG_CH_HANDOVER) begin
             refuse_reg <= `CPG_CHAN_REFUSE_BUSY;
-          end else if (cmd_kind_reg == `CPG_CMD_START) begin
+          end else if (cmd_kind_reg == `CPG_CHAN_CMD_START) begin
             if (cmd_mode_reg == `CPG_MODE_OFF) begin
               refuse_reg <= `CPG_CHAN_REFUSE_BAD_MODE;
             end else if (cmd_next_reg) begin
@@ -818,9 +944,20 @@ module cpg_chan #(
             end else if (block_late) begin
               refuse_reg <= `CPG_CHAN_REFUSE_LATE;
             end
-          end else if (cmd_kind_reg == `CPG_CMD_STOP) begin
+          end else if (cmd_kind_reg == `CPG_CHAN_CMD_STOP) begin
             if (cmd_next_reg || block_late) begin
               block_used_reg <= engine_block_next;
+            end
+          end else if (command_aiding) begin
+            if (cmd_next_reg) begin
+              block_used_reg <= engine_block_next;
+            end
+            if (!engine_active) begin
+              refuse_reg <= `CPG_CHAN_REFUSE_NOT_RUNNING;
+            end else if (!cmd_next_reg && block_late) begin
+              refuse_reg <= `CPG_CHAN_REFUSE_LATE;
+            end else if (cmd_flush_reg && flush_wait_reg) begin
+              refuse_reg <= `CPG_CHAN_REFUSE_BUSY;
             end
           end else if (command_handover) begin
             if (handover_busy) begin
@@ -834,12 +971,14 @@ module cpg_chan #(
         end
         E_CMD_COMMIT: begin
           if (command_done) begin
-            rsp_valid_reg   <= 1'b1;
-            rsp_rdata_reg   <= 32'd0;
-            req_pending_reg <= 1'b0;
+            if (command_answer) begin
+              rsp_valid_reg   <= 1'b1;
+              rsp_rdata_reg   <= 32'd0;
+              req_pending_reg <= 1'b0;
+            end
             if (final_refuse == `CPG_CHAN_REFUSE_NONE && command_handover) begin
               result_reg[engine_index] <= {
-                `CPG_CHAN_REFUSE_NONE, `CPG_CHAN_OUTCOME_PENDING, cmd_kind_reg
+                1'b0, `CPG_CHAN_REFUSE_NONE, `CPG_CHAN_OUTCOME_PENDING, cmd_kind_reg[1:0]
               };
               ho_active_reg <= 1'b1;
               ho_request_reg <= 1'b1;
@@ -848,15 +987,24 @@ module cpg_chan #(
               ho_peak_reg <= handover_word_reg[`CPG_CHAN_HO_PEAK];
             end else if (final_refuse == `CPG_CHAN_REFUSE_NONE) begin
               result_reg[engine_index] <= {
-                `CPG_CHAN_REFUSE_NONE, `CPG_CHAN_OUTCOME_ACCEPTED, cmd_kind_reg
+                command_aiding, `CPG_CHAN_REFUSE_NONE, `CPG_CHAN_OUTCOME_ACCEPTED, cmd_kind_reg[1:0]
               };
               last_block_valid_reg[engine_index] <= 1'b1;
               accepted_reg <= accepted_reg + 1'b1;
             end else begin
-              result_reg[engine_index] <= {final_refuse, `CPG_CHAN_OUTCOME_REFUSED, cmd_kind_reg};
-              refused_reg              <= refused_reg + 1'b1;
-              cmd_event_reg            <= 1'b1;
+              result_reg[engine_index] <= {
+                command_aiding, final_refuse, `CPG_CHAN_OUTCOME_REFUSED, cmd_kind_reg[1:0]
+              };
+              refused_reg <= refused_reg + 1'b1;
+              cmd_event_reg <= 1'b1;
             end
+          end
+        end
+        E_FLUSH: begin
+          if (command_answer) begin
+            rsp_valid_reg   <= 1'b1;
+            rsp_rdata_reg   <= 32'd0;
+            req_pending_reg <= 1'b0;
           end
         end
         E_HANDOVER: begin
@@ -865,13 +1013,13 @@ module cpg_chan #(
             ho_done_reg   <= 1'b0;
             if (handover_kept) begin
               result_reg[engine_index] <= {
-                handover_code, `CPG_CHAN_OUTCOME_ACCEPTED, `CPG_CHAN_CMD_HANDOVER
+                1'b0, handover_code, `CPG_CHAN_OUTCOME_ACCEPTED, `CPG_CHAN_CMD_HANDOVER_LOW
               };
               last_block_valid_reg[engine_index] <= 1'b1;
               accepted_reg <= accepted_reg + 1'b1;
             end else begin
               result_reg[engine_index] <= {
-                handover_code, `CPG_CHAN_OUTCOME_REFUSED, `CPG_CHAN_CMD_HANDOVER
+                1'b0, handover_code, `CPG_CHAN_OUTCOME_REFUSED, `CPG_CHAN_CMD_HANDOVER_LOW
               };
               refused_reg <= refused_reg + 1'b1;
               cmd_event_reg <= 1'b1;
@@ -911,17 +1059,25 @@ module cpg_chan #(
     end
   end
 
-  assign reg_rsp_valid = rsp_valid_reg;
-  assign reg_rsp_rdata = rsp_rdata_reg;
-  assign reg_rsp_error = rsp_error_reg;
-  assign irq_event     = irq_event_reg;
-  assign chan_enable   = {{(`CPG_MAX_CH - NUM_CH) {1'b0}}, ch_enable};
+  assign reg_rsp_valid    = rsp_valid_reg;
+  assign reg_rsp_rdata    = rsp_rdata_reg;
+  assign reg_rsp_error    = rsp_error_reg;
+  assign irq_event        = irq_event_reg;
+  assign chan_enable      = {{(`CPG_MAX_CH - NUM_CH) {1'b0}}, ch_enable};
 
   // The engine reads segments through its own lookup port, so the DMA read
   // client stays idle.
-  assign rd_req_valid  = 1'b0;
-  assign rd_req_ring   = {`CPG_RING_W{1'b0}};
-  assign rd_req_count  = {`CPG_RD_COUNT_W{1'b0}};
+  assign rd_req_valid     = 1'b0;
+  assign rd_req_ring      = {`CPG_RING_W{1'b0}};
+  assign rd_req_count     = {`CPG_RD_COUNT_W{1'b0}};
+
+  assign loop_aid_valid   = loop_aid_valid_reg;
+  assign loop_aid_channel = loop_aid_channel_reg;
+  assign loop_aid_word    = loop_aid_word_reg;
+  assign loop_aid_block   = loop_aid_block_reg;
+  assign flush_valid      = flush_valid_reg;
+  assign flush_target     = flush_target_reg;
+  assign flush_block      = flush_block_reg;
 
   // verilator lint_off UNUSEDSIGNAL
   // The DMA read client is idle. The stream index bits outside the block

@@ -16,6 +16,7 @@
 `define CPG_CHREG_RESULT 5'd24
 `define CPG_CHREG_LAST_BLOCK 5'd25
 `define CPG_CHREG_HANDOVER 5'd26
+`define CPG_CHREG_AIDING 5'd27
 
 // global register words (offset from 0x0C00, / 4)
 `define CPG_CHG_STATE0 8'h00
@@ -43,10 +44,21 @@
 `define CPG_CHAN_STAGE_LAST_BLOCK 5'd22
 `define CPG_CHAN_STAGE_HANDOVER 5'd23
 
-// CMD register fields
-`define CPG_CHAN_CMD_KIND 1:0
+// CMD register fields and command kinds
+`define CPG_CHAN_CMD_W 3
+`define CPG_CHAN_CMD_KIND 2:0
 `define CPG_CHAN_CMD_NEXT 4
-`define CPG_CHAN_CMD_HANDOVER 2'd3
+`define CPG_CHAN_CMD_FLUSH 5
+`define CPG_CHAN_CMD_NONE 3'd0
+`define CPG_CHAN_CMD_START 3'd1
+`define CPG_CHAN_CMD_STOP 3'd2
+`define CPG_CHAN_CMD_HANDOVER 3'd3
+`define CPG_CHAN_CMD_AIDING 3'd4
+`define CPG_CHAN_CMD_HANDOVER_LOW 2'd3
+
+// RESULT register fields
+`define CPG_CHAN_RESULT_W 9
+`define CPG_CHAN_RESULT_AIDING 8
 
 // HANDOVER register fields
 `define CPG_CHAN_HO_W 19

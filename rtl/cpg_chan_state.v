@@ -6,6 +6,7 @@
 // commits in a cycle without a status word, so each cycle has at most one
 // writer and at most one loop command. A time break overrides both. A channel
 // in HANDOVER ignores status words and leaves it only by a commit or a break.
+// A loss reported by an aided integration is not acted on.
 `include "cpg_defs.vh"
 `include "cpg_chan_defs.vh"
 
@@ -32,6 +33,7 @@ module cpg_chan_state #(
     input  [         `CPG_CH_W-1:0] commit_channel,
     input  [`CPG_CHAN_COMMIT_W-1:0] commit_kind,
     input  [       `CPG_MODE_W-1:0] commit_mode,
+    input  [        `CPG_AID_W-1:0] commit_aiding,
 
     // per-channel view
     output [   NUM_CH*`CPG_CH_STATE_W-1:0] state,
@@ -47,6 +49,7 @@ module cpg_chan_state #(
     output [ `CPG_RUN_W-1:0] loop_cmd_run,
     output [            1:0] loop_cmd_kind,
     output [`CPG_MODE_W-1:0] loop_cmd_mode,
+    output [ `CPG_AID_W-1:0] loop_cmd_aiding,
 
     // events and counters
     output        state_event,
@@ -70,6 +73,7 @@ module cpg_chan_state #(
   reg status_valid_reg;
   reg [`CPG_CH_W-1:0] status_channel_reg;
   reg status_lost_reg;
+  reg status_aided_reg;
   reg status_freq_lock_reg;
   reg status_phase_lock_reg;
 
@@ -78,6 +82,7 @@ module cpg_chan_state #(
   reg [`CPG_RUN_W-1:0] loop_cmd_run_reg;
   reg [1:0] loop_cmd_kind_reg;
   reg [`CPG_MODE_W-1:0] loop_cmd_mode_reg;
+  reg [`CPG_AID_W-1:0] loop_cmd_aiding_reg;
   reg state_event_reg;
   reg [31:0] losses_reg;
   reg [31:0] breaks_reg;
@@ -116,7 +121,7 @@ module cpg_chan_state #(
   assign judge_count_next = judge_count + 8'd1;
   assign judge_active = (judge_state == `CPG_CH_PULL_IN) || (judge_state == `CPG_CH_PLL_LOCK) ||
       (judge_state == `CPG_CH_TRACKING);
-  assign judge_lost = status_lost_reg;
+  assign judge_lost = status_lost_reg && !status_aided_reg;
 
   always @* begin
     judge_condition   = 1'b0;
@@ -169,12 +174,14 @@ module cpg_chan_state #(
       status_valid_reg      <= 1'b0;
       status_channel_reg    <= {`CPG_CH_W{1'b0}};
       status_lost_reg       <= 1'b0;
+      status_aided_reg      <= 1'b0;
       status_freq_lock_reg  <= 1'b0;
       status_phase_lock_reg <= 1'b0;
     end else begin
       status_valid_reg      <= lstat_valid;
       status_channel_reg    <= lstat_channel;
       status_lost_reg       <= lstat_data[`CPG_LSTAT_LOST];
+      status_aided_reg      <= lstat_data[`CPG_LSTAT_AIDED];
       status_freq_lock_reg  <= lstat_data[`CPG_LSTAT_FREQ_LOCK];
       status_phase_lock_reg <= lstat_data[`CPG_LSTAT_PHASE_LOCK];
     end
@@ -263,12 +270,14 @@ module cpg_chan_state #(
       loop_cmd_run_reg     <= {`CPG_RUN_W{1'b0}};
       loop_cmd_kind_reg    <= `CPG_CMD_NONE;
       loop_cmd_mode_reg    <= `CPG_MODE_OFF;
+      loop_cmd_aiding_reg  <= {`CPG_AID_W{1'b0}};
       state_event_reg      <= 1'b0;
       losses_reg           <= 32'd0;
       breaks_reg           <= 32'd0;
     end else begin
-      loop_cmd_valid_reg <= 1'b0;
-      state_event_reg    <= 1'b0;
+      loop_cmd_valid_reg  <= 1'b0;
+      loop_cmd_aiding_reg <= {`CPG_AID_W{1'b0}};
+      state_event_reg     <= 1'b0;
       if (time_break) begin
         breaks_reg <= breaks_reg + 1'b1;
         for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
@@ -300,6 +309,7 @@ module cpg_chan_state #(
           loop_cmd_run_reg     <= commit_run + 1'b1;
           loop_cmd_kind_reg    <= `CPG_CMD_START;
           loop_cmd_mode_reg    <= commit_mode;
+          loop_cmd_aiding_reg  <= commit_aiding;
           state_event_reg      <= (commit_old_state != start_state);
         end else if (commit_kind == `CPG_CHAN_COMMIT_STOP) begin
           loop_cmd_valid_reg   <= 1'b1;
@@ -341,6 +351,7 @@ module cpg_chan_state #(
   assign loop_cmd_run     = loop_cmd_run_reg;
   assign loop_cmd_kind    = loop_cmd_kind_reg;
   assign loop_cmd_mode    = loop_cmd_mode_reg;
+  assign loop_cmd_aiding  = loop_cmd_aiding_reg;
   assign state_event      = state_event_reg;
   assign losses           = losses_reg;
   assign breaks           = breaks_reg;

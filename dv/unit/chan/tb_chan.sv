@@ -23,12 +23,15 @@ module tb_chan #(
   localparam [7:0] RESULT = 8'h60;
   localparam [7:0] LAST_BLOCK = 8'h64;
   localparam [7:0] HANDOVER_WORD = 8'h68;
+  localparam [7:0] AIDING_WORD = 8'h6c;
 
   // command codes and results
   localparam [31:0] START = 32'h1;
   localparam [31:0] STOP = 32'h2;
   localparam [31:0] HANDOVER = 32'h3;
+  localparam [31:0] AIDING = 32'h4;
   localparam [31:0] NEXT = 32'h10;
+  localparam [31:0] FLUSH = 32'h20;
   localparam [3:0] LATE = 4'd1;
   localparam [3:0] BUSY = 4'd2;
   localparam [3:0] BAD_MODE = 4'd3;
@@ -36,6 +39,7 @@ module tb_chan #(
   localparam [3:0] BROKEN = 4'd5;
   localparam [3:0] NOT_HELD = 4'd6;
   localparam [3:0] ACTIVE = 4'd11;
+  localparam [3:0] NOT_RUNNING = 4'd12;
   localparam [1:0] PENDING = 2'd3;
   localparam [2:0] PEAK = 3'd2;
   localparam [2:0] BY_COMMAND = 3'd1;
@@ -78,6 +82,15 @@ module tb_chan #(
   wire [`CPG_RUN_W-1:0] loop_cmd_run;
   wire [1:0] loop_cmd_kind;
   wire [`CPG_MODE_W-1:0] loop_cmd_mode;
+  wire [`CPG_AID_W-1:0] loop_cmd_aiding;
+  wire loop_aid_valid;
+  wire [`CPG_CH_W-1:0] loop_aid_channel;
+  wire [`CPG_AID_W-1:0] loop_aid_word;
+  wire [`CPG_BLOCK_W-1:0] loop_aid_block;
+  wire flush_valid;
+  wire [`CPG_TARGET_W-1:0] flush_target;
+  wire [`CPG_BLOCK_W-1:0] flush_block;
+  reg flush_done;
   reg lstat_valid;
   reg [`CPG_CH_W-1:0] lstat_channel;
   reg [`CPG_LSTAT_W-1:0] lstat_data;
@@ -135,9 +148,18 @@ module tb_chan #(
       .loop_cmd_run    (loop_cmd_run),
       .loop_cmd_kind   (loop_cmd_kind),
       .loop_cmd_mode   (loop_cmd_mode),
+      .loop_cmd_aiding (loop_cmd_aiding),
       .lstat_valid     (lstat_valid),
       .lstat_channel   (lstat_channel),
       .lstat_data      (lstat_data),
+      .loop_aid_valid  (loop_aid_valid),
+      .loop_aid_channel(loop_aid_channel),
+      .loop_aid_word   (loop_aid_word),
+      .loop_aid_block  (loop_aid_block),
+      .flush_valid     (flush_valid),
+      .flush_target    (flush_target),
+      .flush_block     (flush_block),
+      .flush_done      (flush_done),
       .ho_req_valid    (ho_req_valid),
       .ho_req_ready    (ho_req_ready),
       .ho_req_result   (ho_req_result),
@@ -191,16 +213,82 @@ module tb_chan #(
     logic [7:0] run;
     logic [1:0] kind;
     logic [1:0] mode;
+    logic [3:0] aiding;
   } loop_cmd_t;
 
   loop_cmd_t loop_seen[$];
   integer state_irqs;
   integer cmd_irqs;
 
+  // aiding and flush pulses with the cycles they came in
+  typedef struct packed {
+    logic [5:0]  channel;
+    logic [3:0]  word;
+    logic [31:0] block;
+  } aid_t;
+
+  typedef struct packed {
+    logic [5:0]  target;
+    logic [31:0] block;
+  } flush_t;
+
+  aid_t aid_seen[$];
+  flush_t flush_seen[$];
+  integer aid_cycle;
+  integer flush_cycle;
+  integer done_cycle;
+  integer req_cycle;
+  integer rsp_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (loop_aid_valid) begin
+        aid_seen.push_back({loop_aid_channel, loop_aid_word, loop_aid_block});
+        aid_cycle = cycles;
+      end
+      if (flush_valid) begin
+        flush_seen.push_back({flush_target, flush_block});
+        flush_cycle = cycles;
+      end
+      if (flush_done) done_cycle = cycles;
+      if (reg_req_valid) req_cycle = cycles;
+      if (reg_rsp_valid) rsp_cycle = cycles;
+    end
+  end
+
+  // Prediction flush stub: flush_done a set number of cycles after the flush,
+  // at once in a time break, or never when flush_delay is 0
+  integer flush_delay;
+  integer flush_timer;
+  bit flush_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_done <= 1'b0;
+      flush_open  = 1'b0;
+      flush_timer = 0;
+    end else begin
+      flush_done <= 1'b0;
+      if (flush_valid) begin
+        if (flush_open) fail("flush while another is outstanding");
+        flush_open  = 1'b1;
+        flush_timer = flush_delay;
+      end else if (flush_open) begin
+        if (time_break || flush_timer == 1) begin
+          flush_done <= 1'b1;
+          flush_open = 1'b0;
+        end else if (flush_timer > 1) begin
+          flush_timer = flush_timer - 1;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (loop_cmd_valid) begin
-        loop_seen.push_back({loop_cmd_channel, loop_cmd_run, loop_cmd_kind, loop_cmd_mode});
+        loop_seen.push_back(
+            {loop_cmd_channel, loop_cmd_run, loop_cmd_kind, loop_cmd_mode, loop_cmd_aiding});
       end
       if (irq_event[`CPG_IRQ_CHAN_STATE]) state_irqs = state_irqs + 1;
       if (irq_event[`CPG_IRQ_CHAN_CMD]) cmd_irqs = cmd_irqs + 1;
@@ -246,6 +334,7 @@ module tb_chan #(
   integer refused;
   loop_cmd_t loop_want[$];
   bit ho_busy;
+  logic [3:0] aid_stage[NUM_CH];
 
   task automatic reset_reference();
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -258,6 +347,7 @@ module tb_chan #(
       want_seq[ch]    = 8'd0;
       want_enable[ch] = 1'b0;
       want_count[ch]  = 8'd0;
+      aid_stage[ch]   = 4'd0;
     end
     fll_count    = 8'd4;
     pll_count    = 8'd4;
@@ -276,6 +366,61 @@ module tb_chan #(
   function automatic [31:0] band_block(input integer ch);
     band_block = is_l5(ch) ? l5_block : l1_block;
   endfunction
+
+  function automatic bit running(input integer ch);
+    running = want_state[ch] == `CPG_CH_PULL_IN || want_state[ch] == `CPG_CH_PLL_LOCK ||
+        want_state[ch] == `CPG_CH_TRACKING;
+  endfunction
+
+  // Write a channel's AIDING register, refused with SLVERR for CARRIER = 3
+  task automatic set_aiding(input integer ch, input [31:0] word);
+    logic [31:0] rdata;
+    bit error;
+    reg_access(1'b1, ch_addr(ch, AIDING_WORD), word, rdata, error);
+    `CHECK_EQ($sformatf("channel %0d AIDING write error", ch), error, word[2:1] == 2'd3);
+    if (word[2:1] != 2'd3) aid_stage[ch] = word[3:0];
+    expect_reg(ch_addr(ch, AIDING_WORD), {28'd0, aid_stage[ch]});
+  endtask
+
+  // The pulses of one command: an accepted AIDING gives one loop_aid pulse in
+  // the cycle of its answer, and with FLUSH one flush pulse in the same cycle
+  // and the answer one cycle after flush_done. Nothing else gives either.
+  task automatic check_aid(input integer ch, input bit accepted, input bit flush,
+                           input [31:0] block);
+    aid_t   aid;
+    flush_t flush_pulse;
+    if (!accepted) begin
+      `CHECK_EQ("loop_aid pulses of a command not an accepted AIDING", aid_seen.size(), 0);
+      `CHECK_EQ("flush pulses of a command not an accepted AIDING", flush_seen.size(), 0);
+    end else begin
+      `CHECK_EQ($sformatf("channel %0d loop_aid pulses", ch), aid_seen.size(), 1);
+      `CHECK_EQ($sformatf("channel %0d flush pulses", ch), flush_seen.size(), flush);
+      if (aid_seen.size() != 0) begin
+        aid = aid_seen[0];
+        `CHECK_EQ("loop_aid_channel", aid.channel, ch);
+        `CHECK_EQ("loop_aid_word", aid.word, aid_stage[ch]);
+        `CHECK_EQ("loop_aid_block", aid.block, block);
+      end
+      if (flush && flush_seen.size() != 0) begin
+        flush_pulse = flush_seen[0];
+        `CHECK_EQ("flush_target", flush_pulse.target, ch);
+        `CHECK_EQ("flush_block", flush_pulse.block, block);
+        `CHECK_EQ("flush pulse cycle", flush_cycle, aid_cycle);
+        if (flush_delay != 0) begin
+          `CHECK_EQ("answer after flush_done", rsp_cycle, done_cycle + 1);
+          checks = checks + 1;
+          if (done_cycle <= flush_cycle) fail("flush_done before the flush");
+        end
+      end else if (!flush) begin
+        `CHECK_EQ("answer in the cycle of the loop_aid pulse", rsp_cycle, aid_cycle);
+      end
+      checks = checks + 1;
+      if (rsp_cycle - req_cycle > 63)
+        fail($sformatf("answer %0d cycles after the request", rsp_cycle - req_cycle));
+    end
+    aid_seen.delete();
+    flush_seen.delete();
+  endtask
 
   // staged NCO state in the mailbox layout
   function automatic [`CPG_NCO_STATE_W-1:0] staged_state(input integer ch);
@@ -370,12 +515,14 @@ module tb_chan #(
     logic [31:0] used;
     logic [31:0] margin;
     logic [3:0] code;
-    logic [1:0] kind;
+    logic [2:0] kind;
     integer state_before;
     integer cmd_before;
     bit handover;
-    kind = cmd[1:0];
+    bit aiding;
+    kind = cmd[2:0];
     handover = 1'b0;
+    aiding = 1'b0;
     write_reg(ch_addr(ch, BLOCK), block);
     write_reg(ch_addr(ch, MODE), {30'd0, mode});
     stage_word[ch][1] = block;
@@ -384,14 +531,19 @@ module tb_chan #(
     used = cmd[4] ? band_block(ch) + 2 : block;
     margin = block - band_block(ch) - 2;
     code = 4'd0;
-    if (kind != 2'd0 && want_state[ch] == `CPG_CH_HANDOVER) begin
+    if (kind >= 3'd1 && kind <= 3'd4 && want_state[ch] == `CPG_CH_HANDOVER) begin
       code = BUSY;
-    end else if (kind == 2'd1) begin
+    end else if (kind == 3'd1) begin
       if (mode == 2'd0) code = BAD_MODE;
       else if (!cmd[4] && margin[31]) code = LATE;
-    end else if (kind == 2'd2) begin
+    end else if (kind == 3'd2) begin
       if (!cmd[4] && margin[31]) used = band_block(ch) + 2;
-    end else if (kind == 2'd3) begin
+    end else if (kind == 3'd4) begin
+      if (!running(ch)) code = NOT_RUNNING;
+      else if (!cmd[4] && margin[31]) code = LATE;
+      else if (cmd[5] && flush_open) code = BUSY;
+      else aiding = 1'b1;
+    end else if (kind == 3'd3) begin
       // an idle channel goes to the engine, which finds no result held here
       if (ho_busy) code = BUSY;
       else if (want_state[ch] != `CPG_CH_IDLE || chan_running[ch]) code = ACTIVE;
@@ -401,8 +553,11 @@ module tb_chan #(
     end
 
     old_entry[ch] = want_entry[ch];
-    changing[ch]  = (code == 0) && !handover;
-    if (handover) begin
+    changing[ch]  = (code == 0) && !handover && !aiding;
+    if (aiding) begin
+      state_before = 0;
+      accepted = accepted + 1;
+    end else if (handover) begin
       state_before = 2;
       code = NOT_HELD;
       want_state[ch] = `CPG_CH_IDLE;
@@ -412,16 +567,16 @@ module tb_chan #(
       refused = refused + 1;
     end else if (code == 0) begin
       want_seq[ch] = want_seq[ch] + 1;
-      if (kind == 2'd1) begin
+      if (kind == 3'd1) begin
         want_run[ch]   = want_run[ch] + 1;
-        want_entry[ch] = compose_entry(staged_state(ch), used, kind, want_run[ch], want_seq[ch]);
-        loop_want.push_back({6'(ch), want_run[ch], 2'd1, mode});
+        want_entry[ch] = compose_entry(staged_state(ch), used, 2'd1, want_run[ch], want_seq[ch]);
+        loop_want.push_back({6'(ch), want_run[ch], 2'd1, mode, aid_stage[ch]});
         state_before = 32'(want_state[ch] != mode_state(mode));
         want_state[ch] = mode_state(mode);
         want_enable[ch] = 1'b1;
       end else begin
-        want_entry[ch] = compose_entry('0, used, kind, want_run[ch], want_seq[ch]);
-        loop_want.push_back({6'(ch), want_run[ch], 2'd2, 2'd0});
+        want_entry[ch] = compose_entry('0, used, 2'd2, want_run[ch], want_seq[ch]);
+        loop_want.push_back({6'(ch), want_run[ch], 2'd2, 2'd0, 4'd0});
         state_before = 32'(want_state[ch] != `CPG_CH_IDLE);
         want_state[ch] = `CPG_CH_IDLE;
         want_enable[ch] = 1'b0;
@@ -445,9 +600,10 @@ module tb_chan #(
       `CHECK_EQ($sformatf("channel %0d state interrupts", ch), state_irqs - irq_before,
                 state_before);
     end
+    check_aid(ch, aiding, cmd[5], used);
     read_reg(ch_addr(ch, RESULT), result);
     `CHECK_EQ($sformatf("channel %0d result", ch), result, {
-              24'd0, code, code == 0 ? 2'd1 : 2'd2, kind});
+              23'd0, kind == 3'd4, code, code == 0 ? 2'd1 : 2'd2, kind[1:0]});
     `CHECK_EQ($sformatf("channel %0d command interrupts", ch), cmd_irqs - cmd_before, code != 0);
     if (code == 0) expect_reg(ch_addr(ch, LAST_BLOCK), used);
   endtask
@@ -527,12 +683,12 @@ module tb_chan #(
     // reference judgement
     state = want_state[ch];
     if (state == `CPG_CH_PULL_IN || state == `CPG_CH_PLL_LOCK || state == `CPG_CH_TRACKING) begin
-      if (data[`CPG_LSTAT_LOST]) begin
+      if (data[`CPG_LSTAT_LOST] && !data[`CPG_LSTAT_AIDED]) begin
         want_state[ch]  = `CPG_CH_LOST;
         want_reason[ch] = BY_LOST;
         want_enable[ch] = 1'b0;
         want_count[ch]  = 8'd0;
-        loop_want.push_back({6'(ch), want_run[ch], 2'd2, 2'd0});
+        loop_want.push_back({6'(ch), want_run[ch], 2'd2, 2'd0, 4'd0});
 
         // the mailbox stop follows within a few cycles
         old_entry[ch]  = want_entry[ch];
@@ -561,7 +717,7 @@ module tb_chan #(
           want_state[ch]  = (state == `CPG_CH_PULL_IN) ? `CPG_CH_PLL_LOCK :
               (state == `CPG_CH_PLL_LOCK) ? `CPG_CH_TRACKING : `CPG_CH_PLL_LOCK;
           want_reason[ch] = (state == `CPG_CH_TRACKING) ? BY_UNLOCK : BY_LOCK;
-          loop_want.push_back({6'(ch), want_run[ch], 2'd3, state_mode(want_state[ch])});
+          loop_want.push_back({6'(ch), want_run[ch], 2'd3, state_mode(want_state[ch]), 4'd0});
         end else begin
           want_count[ch] = want_count[ch] + 8'd1;
         end
@@ -851,7 +1007,7 @@ module tb_chan #(
       checks = checks + 1;
       if (want_entry[ch][`CPG_CMD_STATE] !== expected[0])
         fail("mailbox state is not the model's state at the armed block");
-      loop_want.push_back({6'(ch), want_run[ch], 2'd1, `CPG_MODE_FLL});
+      loop_want.push_back({6'(ch), want_run[ch], 2'd1, `CPG_MODE_FLL, aid_stage[ch]});
       want_state[ch]  = `CPG_CH_PULL_IN;
       want_enable[ch] = 1'b1;
       accepted = accepted + 1;
@@ -955,7 +1111,7 @@ module tb_chan #(
     check_all();
 
     // register map errors
-    expect_error(1'b0, ch_addr(3, 8'h6c));
+    expect_error(1'b0, ch_addr(3, 8'h70));
     expect_error(1'b0, ch_addr(3, 8'h7c));
     expect_error(1'b1, ch_addr(3, STATUS));
     expect_error(1'b1, ch_addr(3, RESULT));
@@ -1131,11 +1287,15 @@ module tb_chan #(
     check_all();
   endtask
 
-  // Commands, status words and stream progress against four lanes reading
-  task automatic test_race();
+  // Commands, status words and stream progress against four lanes reading,
+  // with AIDING commands and aided status words mixed in when asked
+  task automatic test_race(input bit with_aiding);
     integer ch;
     integer choice;
     logic [31:0] block;
+    logic [31:0] options;
+    logic [31:0] status_mask;
+    status_mask = with_aiding ? 32'h0117_ffff : 32'h0017_ffff;
     set_block(1'b0, 32'd1000);
     if (L5_EN != 0) set_block(1'b1, 32'd3000);
     for (int c = 0; c < NUM_CH; c++) stage_random(c);
@@ -1157,9 +1317,15 @@ module tb_chan #(
       end else if (choice < 50) begin
         command(ch, STOP | ($urandom_range(0, 4) == 0 ? NEXT : 0), block, 2'd0);
       end else if (choice < 55) begin
-        command(ch, 32'($urandom_range(0, 3)) | 32'h10, block, 2'($urandom_range(0, 3)));
+        command(ch, 32'($urandom_range(0, with_aiding ? 7 : 3)) | 32'h10, block, 2'($urandom_range(
+                0, 3)));
+      end else if (with_aiding && choice < 65) begin
+        flush_delay = $urandom_range(1, 30);
+        if ($urandom_range(0, 3) == 0) set_aiding(ch, $urandom);
+        options = ($urandom_range(0, 2) == 0 ? NEXT : 0) | ($urandom_range(0, 1) == 0 ? FLUSH : 0);
+        command(ch, AIDING | options, block, 2'($urandom_range(0, 3)));
       end else if (choice < 90) begin
-        repeat ($urandom_range(1, 6)) send_lstat(ch, $urandom & 32'h0017_ffff);
+        repeat ($urandom_range(1, 6)) send_lstat(ch, $urandom & status_mask);
         settle();
       end else if (choice < 95) begin
         set_block(is_l5(ch), band_block(ch) + 32'($urandom_range(1, 3)));
@@ -1325,6 +1491,287 @@ module tb_chan #(
   endtask
 
   // ---------------------------------------------------------------------
+  // AIDING command
+  // ---------------------------------------------------------------------
+
+  // the reference after a time break
+  task automatic reference_break();
+    repeat (4) @(posedge clk);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      want_state[ch]  = `CPG_CH_IDLE;
+      want_reason[ch] = BY_BREAK;
+      want_enable[ch] = 1'b0;
+      want_count[ch]  = 8'd0;
+      want_entry[ch]  = '0;
+    end
+  endtask
+
+  // Register, checks in order, BLOCK and NEXT, each running state, both bands
+  task automatic test_aiding();
+    integer ch;
+    integer other;
+    ch = (L5_EN != 0) ? 31 : 9;
+    other = (L5_EN != 0) ? 8 : 20;
+    set_block(1'b0, 32'd300);
+    if (L5_EN != 0) set_block(1'b1, 32'd800);
+
+    // staged word: reset 0, bits 3:0 only, CARRIER = 3 refused
+    expect_reg(ch_addr(ch, AIDING_WORD), 32'd0);
+    set_aiding(ch, 32'hffff_fff9);
+    set_aiding(ch, 32'h0000_0006);
+    set_aiding(ch, 32'h0000_000e);
+    set_aiding(ch, 32'h0000_000c);
+    expect_reg(ch_addr(other, AIDING_WORD), 32'd0);
+
+    // an idle channel is refused before its block is judged
+    command(ch, AIDING, band_block(ch), `CPG_MODE_PLL);
+    command(ch, AIDING | NEXT | FLUSH, 32'd0, `CPG_MODE_OFF);
+
+    // START carries the staged word to the loop
+    stage_random(ch);
+    command(ch, START, band_block(ch) + 2, `CPG_MODE_PLL);
+    check_loop();
+
+    // exactly two blocks ahead is accepted, one is late, NEXT takes c + 2
+    command(ch, AIDING, band_block(ch) + 2, `CPG_MODE_OFF);
+    command(ch, AIDING, band_block(ch) + 1, `CPG_MODE_OFF);
+    command(ch, AIDING | NEXT, band_block(ch) - 7, `CPG_MODE_OFF);
+    set_aiding(ch, 32'h3);
+    command(ch, AIDING, band_block(ch) + 32'h8000_0001, `CPG_MODE_OFF);
+    command(ch, AIDING, band_block(ch) + 32'h8000_0002, `CPG_MODE_OFF);
+    command(ch, AIDING | FLUSH, band_block(ch) + 5, `CPG_MODE_OFF);
+    check_all();
+
+    // the other band's block does not count
+    if (L5_EN != 0) command(ch, AIDING, l1_block + 2, `CPG_MODE_OFF);
+
+    // accepted in pull-in and PLL lock too
+    set_aiding(ch, 32'h1);
+    stage_random(ch);
+    command(ch, START | NEXT, 32'd0, `CPG_MODE_FLL);
+    command(ch, AIDING | NEXT, 32'd0, `CPG_MODE_OFF);
+    set_aiding(ch, 32'h8);
+    stage_random(ch);
+    command(ch, START | NEXT, 32'd0, `CPG_MODE_FLL_PLL);
+    command(ch, AIDING, band_block(ch) + 3, `CPG_MODE_OFF);
+    check_all();
+
+    // STOP carries no word and a stopped channel is refused
+    command(ch, STOP, band_block(ch) + 2, `CPG_MODE_OFF);
+    command(ch, AIDING | NEXT, 32'd0, `CPG_MODE_OFF);
+
+    // a lost channel is refused
+    stage_random(other);
+    set_aiding(other, 32'h2);
+    command(other, START | NEXT, 32'd0, `CPG_MODE_PLL);
+    send_lstat(other, 32'h0010_0000);
+    settle();
+    command(other, AIDING | NEXT, 32'd0, `CPG_MODE_OFF);
+
+    // kinds 5 to 7 are no commands, and neither is 0
+    command(ch, 32'h5, band_block(ch) + 4, `CPG_MODE_PLL);
+    command(ch, 32'h6 | NEXT, band_block(ch) + 4, `CPG_MODE_PLL);
+    command(ch, 32'h7 | FLUSH, band_block(ch) + 4, `CPG_MODE_PLL);
+    command(ch, 32'h0 | FLUSH, band_block(ch) + 4, `CPG_MODE_PLL);
+    check_all();
+  endtask
+
+  // FLUSH: the answer waits for flush_done, late or cut short by a break
+  task automatic test_aiding_flush();
+    integer ch;
+    integer break_cycle;
+    logic [31:0] data;
+    ch = (L5_EN != 0) ? 27 : 4;
+    set_block(1'b0, 32'd1200);
+    if (L5_EN != 0) set_block(1'b1, 32'd4400);
+    stage_random(ch);
+    set_aiding(ch, 32'hd);
+    command(ch, START | NEXT, 32'd0, `CPG_MODE_PLL);
+
+    // flush_done soon and late
+    flush_delay = 1;
+    command(ch, AIDING | FLUSH, band_block(ch) + 2, `CPG_MODE_OFF);
+    flush_delay = 12;
+    command(ch, AIDING | FLUSH | NEXT, 32'd0, `CPG_MODE_OFF);
+    flush_delay = 35;
+    set_aiding(ch, 32'h4);
+    command(ch, AIDING | FLUSH, band_block(ch) + 9, `CPG_MODE_OFF);
+    check_all();
+
+    // no flush_done: the answer still comes in time, a second FLUSH is
+    // refused until the late flush_done, an AIDING alone is not
+    flush_delay = 0;
+    command(ch, AIDING | FLUSH, band_block(ch) + 2, `CPG_MODE_OFF);
+    command(ch, AIDING | FLUSH | NEXT, 32'd0, `CPG_MODE_OFF);
+    command(ch, AIDING | FLUSH, band_block(ch) + 1, `CPG_MODE_OFF);
+    command(ch, AIDING | NEXT, 32'd0, `CPG_MODE_OFF);
+    @(negedge clk);
+    flush_timer = 1;
+    repeat (4) @(posedge clk);
+    `CHECK_EQ("late flush_done taken", flush_open, 0);
+    flush_delay = 6;
+    command(ch, AIDING | FLUSH, band_block(ch) + 2, `CPG_MODE_OFF);
+    check_all();
+
+    // a time break while the flush waits: flush_done at once and the command
+    // stays accepted
+    flush_delay = 0;
+    write_reg(ch_addr(ch, BLOCK), band_block(ch) + 3);
+    break_cycle = 0;
+    fork
+      begin
+        logic [31:0] rdata;
+        bit error;
+        reg_access(1'b1, ch_addr(ch, CMD), AIDING | FLUSH, rdata, error);
+        `CHECK_EQ("error of a flush cut by a break", error, 0);
+      end
+      begin
+        do @(posedge clk); while (!flush_valid);
+        repeat (5) @(negedge clk);
+        break_cycle = cycles;
+        time_break = 1'b1;
+        @(negedge clk);
+        time_break = 1'b0;
+      end
+    join
+    repeat (3) @(posedge clk);
+    accepted = accepted + 1;
+    stage_word[ch][1] = band_block(ch) + 3;
+    check_aid(ch, 1'b1, 1'b1, band_block(ch) + 3);
+    checks = checks + 1;
+    if (rsp_cycle - break_cycle > 4 || rsp_cycle < break_cycle)
+      fail($sformatf("flush answered %0d cycles after the break", rsp_cycle - break_cycle));
+    read_reg(ch_addr(ch, RESULT), data);
+    `CHECK_EQ("result of a flush cut by a break", data, 32'h104);
+    expect_reg(ch_addr(ch, LAST_BLOCK), band_block(ch) + 3);
+    reference_break();
+    check_all();
+    expect_reg(GLOBAL_BASE + 16'h5c, 32'd1);
+
+    // after the break the channel is idle and the next flush is taken again
+    flush_delay = 3;
+    stage_random(ch);
+    command(ch, START | NEXT, 32'd0, `CPG_MODE_FLL);
+    command(ch, AIDING | FLUSH | NEXT, 32'd0, `CPG_MODE_OFF);
+    check_all();
+  endtask
+
+  // LOST with AIDED set is judged by the lock flags, without AIDED as before
+  task automatic test_aiding_lost();
+    integer ch;
+    ch = (L5_EN != 0) ? 33 : 2;
+    set_block(1'b0, 32'd50);
+    if (L5_EN != 0) set_block(1'b1, 32'd70);
+    stage_random(ch);
+    set_aiding(ch, 32'h5);
+    command(ch, START | NEXT, 32'd0, `CPG_MODE_FLL);
+    check_loop();
+
+    // pull-in: aided losses count as frequency lock when it is reported
+    send_lstat(ch, 32'h0110_0000);
+    repeat (3) send_lstat(ch, 32'h0112_0000);
+    check_channel(ch);
+    send_lstat(ch, 32'h0112_0000);
+    check_channel(ch);
+    check_loop();
+
+    // PLL lock and tracking
+    repeat (4) send_lstat(ch, 32'h0111_0000);
+    check_channel(ch);
+    repeat (8) send_lstat(ch, 32'h0110_0000);
+    check_channel(ch);
+    check_loop();
+    expect_reg(GLOBAL_BASE + 16'h58, 32'd0);
+
+    // still running, so an AIDING is taken
+    command(ch, AIDING | NEXT, 32'd0, `CPG_MODE_OFF);
+
+    // AIDED alone changes nothing, LOST alone ends the run
+    repeat (2) send_lstat(ch, 32'h0100_0000);
+    check_channel(ch);
+    send_lstat(ch, 32'h0010_0000);
+    settle();
+    check_channel(ch);
+    expect_reg(GLOBAL_BASE + 16'h58, 32'd1);
+    send_lstat(ch, 32'h0113_0000);
+    check_channel(ch);
+    check_all();
+  endtask
+
+  // HANDOVER: BUSY first, and the commit takes the staged word of that moment
+  task automatic test_aiding_handover();
+    load_case(L5_EN != 0 ? "l5" : "switch_error");
+    case_blocks();
+    table_holds = 1'b1;
+    set_aiding(case_channel, 32'h5);
+    handover_begin(case_channel, case_result);
+    command(case_channel, AIDING, case_first + 5, `CPG_MODE_OFF);
+    command(case_channel, AIDING | NEXT | FLUSH, 32'd0, `CPG_MODE_OFF);
+    command(case_channel, 32'h5, 32'd0, `CPG_MODE_OFF);
+    set_aiding(case_channel, 32'hb);
+    handover_end(case_channel, 1'b1, case_reason);
+    check_all();
+
+    // the handed-over channel runs and takes an AIDING
+    command(case_channel, AIDING | NEXT | FLUSH, 32'd0, `CPG_MODE_OFF);
+    check_all();
+  endtask
+
+  // Reset while a flush waits, then an AIDING access as the first one
+  task automatic test_aiding_reset();
+    integer ch;
+    logic [31:0] rdata;
+    ch = (L5_EN != 0) ? 35 : 1;
+    set_block(1'b0, 32'd60);
+    if (L5_EN != 0) set_block(1'b1, 32'd90);
+    stage_random(ch);
+    set_aiding(ch, 32'hd);
+    command(ch, START | NEXT, 32'd0, `CPG_MODE_PLL);
+    flush_delay = 0;
+    write_reg(ch_addr(ch, BLOCK), band_block(ch) + 4);
+    fork
+      begin
+        bit error;
+        reg_access(1'b1, ch_addr(ch, CMD), AIDING | FLUSH, rdata, error);
+      end
+      begin
+        do @(posedge clk); while (!flush_valid);
+        repeat (3) @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    reg_req_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    reset_reference();
+    loop_seen.delete();
+    aid_seen.delete();
+    flush_seen.delete();
+
+    // the first access comes with the release
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+      expect_reg(ch_addr(ch, AIDING_WORD), 32'd0);
+    join
+    `CHECK_EQ("flush outstanding after reset", dut.flush_wait_reg, 0);
+    command(ch, AIDING | NEXT | FLUSH, 32'd0, `CPG_MODE_OFF);
+    expect_reg(ch_addr(ch, RESULT), 32'h1c8);
+
+    // a new run takes flushes again
+    flush_delay = 5;
+    set_block(1'b0, 32'd20);
+    if (L5_EN != 0) set_block(1'b1, 32'd30);
+    stage_random(ch);
+    set_aiding(ch, 32'h9);
+    command(ch, START | NEXT, 32'd0, `CPG_MODE_PLL);
+    command(ch, AIDING | FLUSH, band_block(ch) + 2, `CPG_MODE_OFF);
+    check_all();
+  endtask
+
+  // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
   initial begin
@@ -1353,6 +1800,7 @@ module tb_chan #(
     lstat_valid      = 1'b0;
     lstat_channel    = '0;
     lstat_data       = '0;
+    flush_done       = 1'b0;
     case_loaded      = 1'b0;
     case_channel     = 0;
     case_result      = '0;
@@ -1360,6 +1808,12 @@ module tb_chan #(
     case_segments    = 0;
     table_holds      = 1'b0;
     ho_busy          = 1'b0;
+    flush_delay      = 4;
+    aid_cycle        = 0;
+    flush_cycle      = 0;
+    done_cycle       = 0;
+    req_cycle        = 0;
+    rsp_cycle        = 0;
     answers          = 0;
     popped           = 0;
     reset_reference();
@@ -1372,11 +1826,17 @@ module tb_chan #(
       "stop": test_stop();
       "lock": test_lock();
       "time_break": test_break();
-      "race": test_race();
+      "race": test_race(1'b0);
       "reset": test_reset();
       "handover": test_handover();
       "handover_refused": test_handover_refused();
       "handover_break": test_handover_break();
+      "aiding": test_aiding();
+      "aiding_flush": test_aiding_flush();
+      "aiding_lost": test_aiding_lost();
+      "aiding_handover": test_aiding_handover();
+      "aiding_race": test_race(1'b1);
+      "aiding_reset": test_aiding_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -134,3 +134,83 @@ chan_handover_refused_random_state_TOP := tb_chan
 chan_handover_refused_random_state_ARGS := $(CHAN_ROOT) +test=handover_refused \
   $(call SIM_RANDOM_START,202,cpg_chan)
 chan_handover_refused_random_state_SEED := 21
+
+# AIDING command, on both builds, with a flush stub in place of cpg_pred
+TESTS += chan_aiding
+chan_aiding_FILES := dv/unit/chan/files.f
+chan_aiding_TOP := tb_chan
+chan_aiding_ARGS := +test=aiding
+chan_aiding_SEED := 22
+
+TESTS += chan_aiding_l1l5
+chan_aiding_l1l5_FILES := dv/unit/chan/files.f
+chan_aiding_l1l5_TOP := tb_chan_l1l5
+chan_aiding_l1l5_ARGS := +test=aiding
+chan_aiding_l1l5_SEED := 23
+
+TESTS += chan_aiding_flush
+chan_aiding_flush_FILES := dv/unit/chan/files.f
+chan_aiding_flush_TOP := tb_chan
+chan_aiding_flush_ARGS := +test=aiding_flush
+chan_aiding_flush_SEED := 24
+
+TESTS += chan_aiding_flush_l1l5
+chan_aiding_flush_l1l5_FILES := dv/unit/chan/files.f
+chan_aiding_flush_l1l5_TOP := tb_chan_l1l5
+chan_aiding_flush_l1l5_ARGS := +test=aiding_flush
+chan_aiding_flush_l1l5_SEED := 25
+
+TESTS += chan_aiding_lost
+chan_aiding_lost_FILES := dv/unit/chan/files.f
+chan_aiding_lost_TOP := tb_chan
+chan_aiding_lost_ARGS := +test=aiding_lost
+chan_aiding_lost_SEED := 26
+
+TESTS += chan_aiding_lost_l1l5
+chan_aiding_lost_l1l5_FILES := dv/unit/chan/files.f
+chan_aiding_lost_l1l5_TOP := tb_chan_l1l5
+chan_aiding_lost_l1l5_ARGS := +test=aiding_lost
+chan_aiding_lost_l1l5_SEED := 27
+
+TESTS += chan_aiding_handover
+chan_aiding_handover_FILES := dv/unit/chan/files.f
+chan_aiding_handover_TOP := tb_chan
+chan_aiding_handover_ARGS := $(CHAN_ROOT) +test=aiding_handover
+chan_aiding_handover_SEED := 28
+
+TESTS += chan_aiding_handover_l1l5
+chan_aiding_handover_l1l5_FILES := dv/unit/chan/files.f
+chan_aiding_handover_l1l5_TOP := tb_chan_l1l5
+chan_aiding_handover_l1l5_ARGS := $(CHAN_ROOT) +test=aiding_handover
+chan_aiding_handover_l1l5_SEED := 29
+
+TESTS += chan_aiding_race
+chan_aiding_race_FILES := dv/unit/chan/files.f
+chan_aiding_race_TOP := tb_chan
+chan_aiding_race_ARGS := +test=aiding_race
+chan_aiding_race_SEED := 30
+
+TESTS += chan_aiding_race_l1l5
+chan_aiding_race_l1l5_FILES := dv/unit/chan/files.f
+chan_aiding_race_l1l5_TOP := tb_chan_l1l5
+chan_aiding_race_l1l5_ARGS := +test=aiding_race
+chan_aiding_race_l1l5_SEED := 31
+
+TESTS += chan_aiding_reset
+chan_aiding_reset_FILES := dv/unit/chan/files.f
+chan_aiding_reset_TOP := tb_chan
+chan_aiding_reset_ARGS := +test=aiding_reset
+chan_aiding_reset_SEED := 32
+
+TESTS += chan_aiding_reset_l1l5
+chan_aiding_reset_l1l5_FILES := dv/unit/chan/files.f
+chan_aiding_reset_l1l5_TOP := tb_chan_l1l5
+chan_aiding_reset_l1l5_ARGS := +test=aiding_reset
+chan_aiding_reset_l1l5_SEED := 33
+
+TESTS += chan_aiding_flush_verilator
+chan_aiding_flush_verilator_FILES := dv/unit/chan/files.f
+chan_aiding_flush_verilator_TOP := tb_chan
+chan_aiding_flush_verilator_ARGS := +test=aiding_flush
+chan_aiding_flush_verilator_SEED := 34
+chan_aiding_flush_verilator_SIM := verilator
