@@ -21,6 +21,17 @@ module cpg_chan_chk #(
     input [1:0] loop_cmd_kind,
     input [`CPG_MODE_W-1:0] loop_cmd_mode,
     input [`CPG_CH_W-1:0] loop_cmd_channel,
+    input [`CPG_AID_W-1:0] loop_cmd_aiding,
+
+    // aiding changes and the prediction flush
+    input loop_aid_valid,
+    input [`CPG_CH_W-1:0] loop_aid_channel,
+    input [`CPG_AID_W-1:0] loop_aid_word,
+    input [`CPG_BLOCK_W-1:0] loop_aid_block,
+    input flush_valid,
+    input [`CPG_TARGET_W-1:0] flush_target,
+    input [`CPG_BLOCK_W-1:0] flush_block,
+    input flush_done,
 
     input rd_req_valid,
 
@@ -129,6 +140,80 @@ module cpg_chan_chk #(
       loop_cmd_valid && loop_cmd_kind == `CPG_CMD_STOP |-> loop_cmd_mode == `CPG_MODE_OFF)
   else $error("loop STOP with a mode");
 
+  loop_start_aiding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_cmd_valid && loop_cmd_kind != `CPG_CMD_START |-> loop_cmd_aiding == 0)
+  else $error("loop command other than START with an aiding word");
+
+  loop_aiding_carrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_cmd_valid |-> loop_cmd_aiding[`CPG_AID_CARRIER] != 2'd3)
+  else $error("START with CARRIER = 3");
+
+  // aiding changes
+  aid_channel_range :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_aid_valid |-> loop_aid_channel < NUM_CH)
+  else $error("aiding change for channel %0d", loop_aid_channel);
+
+  aid_carrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_aid_valid |-> loop_aid_word[`CPG_AID_CARRIER] != 2'd3)
+  else $error("aiding change with CARRIER = 3");
+
+  // The engine commits an AIDING only in a cycle free of status words, so the
+  // loop never sees it together with a loop command.
+  aid_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_aid_valid |-> !loop_cmd_valid)
+  else $error("aiding change in the cycle of a loop command");
+
+  // flush handshake
+  logic flush_outstanding;
+  logic flush_answer_due;
+  logic flush_done_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_outstanding <= 1'b0;
+      flush_answer_due  <= 1'b0;
+      flush_done_seen   <= 1'b0;
+    end else begin
+      if (flush_valid) begin
+        flush_outstanding <= 1'b1;
+      end else if (flush_done) begin
+        flush_outstanding <= 1'b0;
+      end
+      if (flush_valid) begin
+        flush_answer_due <= 1'b1;
+        flush_done_seen  <= 1'b0;
+      end else if (reg_rsp_valid) begin
+        flush_answer_due <= 1'b0;
+      end else if (flush_done) begin
+        flush_done_seen <= 1'b1;
+      end
+    end
+  end
+
+  flush_with_aid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid |-> loop_aid_valid && flush_target == loop_aid_channel &&
+      flush_block == loop_aid_block)
+  else $error("flush without its aiding change");
+
+  flush_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> !flush_outstanding)
+  else $error("flush while another is outstanding");
+
+  flush_done_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_done |-> flush_outstanding)
+  else $error("flush_done without a flush outstanding");
+
+  // The write of a FLUSH is answered after flush_done, and earlier only when
+  // the register port's limit is near.
+  flush_answer_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_rsp_valid && flush_answer_due |-> flush_done_seen || wait_cycles >= 48)
+  else $error("flush answered before flush_done");
+
   // one writer per cycle on the channel state
   commit_between_status :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_ready)
@@ -159,6 +244,12 @@ module cpg_chan_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           ch_loss_pending[ch] |-> state == `CPG_CH_LOST)
       else $error("channel %0d has a loss stop pending in state %0d", ch, state);
+
+      aid_running :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          loop_aid_valid && loop_aid_channel == ch |-> state == `CPG_CH_PULL_IN ||
+          state == `CPG_CH_PLL_LOCK || state == `CPG_CH_TRACKING)
+      else $error("aiding change for channel %0d in state %0d", ch, state);
 
       state_known :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -226,6 +317,15 @@ bind cpg_chan cpg_chan_chk #(
     .loop_cmd_kind   (loop_cmd_kind),
     .loop_cmd_mode   (loop_cmd_mode),
     .loop_cmd_channel(loop_cmd_channel),
+    .loop_cmd_aiding (loop_cmd_aiding),
+    .loop_aid_valid  (loop_aid_valid),
+    .loop_aid_channel(loop_aid_channel),
+    .loop_aid_word   (loop_aid_word),
+    .loop_aid_block  (loop_aid_block),
+    .flush_valid     (flush_valid),
+    .flush_target    (flush_target),
+    .flush_block     (flush_block),
+    .flush_done      (flush_done),
     .rd_req_valid    (rd_req_valid),
     .ff_req_valid    (ho_request_reg),
     .ff_req_ready    (ff_req_ready),

@@ -1659,6 +1659,8 @@ module tb_chan #(
   // LOST with AIDED set is judged by the lock flags, without AIDED as before
   task automatic test_aiding_lost();
     integer ch;
+    logic [1:0] outcomes;
+    outcomes = 2'b00;
     ch = (L5_EN != 0) ? 33 : 2;
     set_block(1'b0, 32'd50);
     if (L5_EN != 0) set_block(1'b1, 32'd70);
@@ -1696,6 +1698,38 @@ module tb_chan #(
     send_lstat(ch, 32'h0113_0000);
     check_channel(ch);
     check_all();
+
+    // An AIDING meeting a loss word at every distance: accepted while the
+    // channel still runs, or refused with NOT_RUNNING, and never half
+    for (int lag = 0; lag < 16; lag++) begin
+      logic [31:0] result;
+      stage_random(ch);
+      command(ch, START | NEXT, 32'd0, `CPG_MODE_PLL);
+      fork
+        begin
+          logic [31:0] rdata;
+          bit error;
+          reg_access(1'b1, ch_addr(ch, CMD), AIDING | NEXT, rdata, error);
+        end
+        begin
+          repeat (lag) @(negedge clk);
+          send_lstat(ch, 32'h0010_0000);
+        end
+      join
+      settle();
+      read_reg(ch_addr(ch, RESULT), result);
+      if (result == 32'h104) begin
+        accepted = accepted + 1;
+        check_aid(ch, 1'b1, 1'b0, band_block(ch) + 2);
+      end else begin
+        `CHECK_EQ("AIDING after a loss", result, 32'h1c8);
+        refused = refused + 1;
+        check_aid(ch, 1'b0, 1'b0, 32'd0);
+      end
+      outcomes[result == 32'h104] = 1'b1;
+      check_all();
+    end
+    `CHECK_EQ("both outcomes of an AIDING meeting a loss", outcomes, 2'b11);
   endtask
 
   // HANDOVER: BUSY first, and the commit takes the staged word of that moment
