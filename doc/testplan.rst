@@ -404,6 +404,54 @@ load, and the bound checkers assert that each copy holds the operand's value
 whenever its products are formed and that the phase and code sums have settled
 when the engine answers.
 
+Channel control
+~~~~~~~~~~~~~~~
+
+``tb_chan`` checks cpg_chan against a reference of its own built from the
+specification: states, mailbox entries read by four lanes, loop commands,
+results and counters. Each test runs on the L1 top and on the L1/L5 top, where
+it also uses L5 channels. A stub stands in for cpg_pred's side of the flush and
+answers ``flush_done`` after a set delay, at once in a time break, or never.
+For every command the testbench compares the ``loop_aid`` and ``flush`` pulses
+with the reference, their fields and cycles included: one pulse each, both in
+one cycle, and the answer in the cycle of the pulse, or in the cycle after
+``flush_done`` with FLUSH.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``chan_aiding``
+     - The ``AIDING`` register (reset 0, bits 3:0, SLVERR for ``CARRIER`` = 3),
+       the refusals in their order, a block exactly two ahead, one block late
+       and across 2^31, NEXT, the other band's block, each running state, the
+       staged word with START and none with STOP, and kinds 0 and 5 to 7.
+   * - ``chan_aiding_flush``
+     - FLUSH answered after a ``flush_done`` 1, 12 and 35 cycles late, never
+       answered (the write answered within 64 cycles, a second FLUSH refused
+       with BUSY until a late ``flush_done``), and cut short by a time break
+       with the command staying accepted.
+   * - ``chan_aiding_lost``
+     - LOST with AIDED set judged by the lock flags through every state, AIDED
+       alone, LOST alone, and an AIDING meeting a loss word at 16 distances
+       with both outcomes seen.
+   * - ``chan_aiding_handover``
+     - AIDING refused with BUSY during a handover, and the commit taking the
+       ``AIDING`` register as written during the handover.
+   * - ``chan_aiding_race``
+     - ``chan_race`` with AIDING commands, FLUSH and aided status words mixed
+       in.
+   * - ``chan_aiding_reset``
+     - Reset while a FLUSH waits, the ``AIDING`` register read as the first
+       access after it, then a FLUSH taken again.
+
+The bound checker asserts that an aiding change goes only to a running
+channel and never with a loop command, that at most one flush is outstanding,
+that ``flush_done`` comes only while one is, and that the write of a FLUSH is
+answered after its ``flush_done`` unless the 64-cycle limit is near.
+
 Front-end statistics
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -9,7 +9,9 @@ the channel, tells the loop to start, and from then on moves the channel
 between pull-in, PLL lock and tracking on the lock indications the loop
 reports. A STOP command, a loss of lock reported by the loop or a time break
 ends the run. A HANDOVER command starts a channel from a search peak instead of
-a staged state, through the handover engine (see Handover).
+a staged state, through the handover engine (see Handover). An AIDING command
+hands a running channel's code or carrier loop to software from a given block
+(see Vector-tracking aiding).
 
 Channels ``0`` to ``23`` are L1 and count blocks of the L1 tracking stream.
 Channels ``24`` to ``35`` (L1/L5 build only) are L5 and count blocks of the L5
@@ -27,7 +29,7 @@ only after the command has been carried out, so a read of ``RESULT`` or
 .. list-table::
    :header-rows: 1
 
-   * - ``CMD[1:0]``
+   * - ``CMD[2:0]``
      - Command
      - Outcome
    * - 1
@@ -41,7 +43,11 @@ only after the command has been carried out, so a read of ``RESULT`` or
      - HANDOVER
      - passed to the handover engine if the channel is idle and the engine
        free, otherwise refused (see Handover command)
-   * - 0
+   * - 4
+     - AIDING
+     - accepted if the channel runs and the block is at least two ahead,
+       otherwise refused (see AIDING command)
+   * - 0, 5 to 7
      - none
      - refused with code BAD_COMMAND
 
@@ -59,7 +65,8 @@ An accepted START does the following in one cycle:
 * increments the channel's run number and mailbox sequence number (both 8 bits,
   wrapping, kept across time breaks and reset only by ``rst_n``);
 * writes the mailbox entry (kind START, the block, the staged NCO state);
-* sends ``loop_cmd`` START with the new run number and the initial mode;
+* sends ``loop_cmd`` START with the new run number, the initial mode and the
+  channel's staged aiding word on ``loop_cmd_aiding``;
 * raises ``chan_enable`` for the channel;
 * sets the channel's state from the mode (table below), with reason COMMAND.
 
@@ -74,8 +81,8 @@ A START on a channel that is already running is a restart. The new entry
 replaces the old state at its block, and the loop tells the runs apart by the
 run number.
 
-While a channel is in HANDOVER, every command to it is refused with BUSY. A
-time break is the only way to end a handover early.
+While a channel is in HANDOVER, every command to it (kinds 1 to 4) is refused
+with BUSY. A time break is the only way to end a handover early.
 
 A refused command changes nothing but ``RESULT`` and the ``REFUSED`` counter,
 and raises the CHAN_CMD interrupt.
@@ -88,17 +95,18 @@ and raises the CHAN_CMD interrupt.
      - Cause
    * - 1
      - START_LATE
-     - START block less than two blocks ahead
+     - START or AIDING block less than two blocks ahead
    * - 2
      - BUSY
-     - a HANDOVER while the handover engine serves another, or any command to
-       a channel in HANDOVER
+     - a HANDOVER while the handover engine serves another, any command to a
+       channel in HANDOVER, or an AIDING with FLUSH while an earlier flush is
+       still outstanding
    * - 3
      - BAD_MODE
      - START with ``MODE`` = 0
    * - 4
      - BAD_COMMAND
-     - ``CMD[1:0]`` = 0
+     - ``CMD[2:0]`` = 0 or 5 to 7
    * - 5
      - TIME_BREAK
      - a time break arrived while the command was being carried out
@@ -108,6 +116,9 @@ and raises the CHAN_CMD interrupt.
    * - 11
      - ACTIVE
      - a HANDOVER to a channel not in IDLE, or still running in its lane
+   * - 12
+     - NOT_RUNNING
+     - an AIDING to a channel not in PULL_IN, PLL_LOCK or TRACKING
 
 Example START
 ~~~~~~~~~~~~~
@@ -175,7 +186,8 @@ a START:
 * increments the run number and mailbox sequence number;
 * writes the mailbox entry (kind START, block ``ff_done_block``, state
   ``ff_done_state`` unchanged);
-* sends ``loop_cmd`` START with the new run number and mode FLL;
+* sends ``loop_cmd`` START with the new run number, mode FLL and the value of
+  the channel's ``AIDING`` register at this commit;
 * puts the channel in PULL_IN with reason COMMAND and raises CHAN_STATE;
 * sets ``RESULT`` to outcome accepted, with the engine's code (0, SEG_LATE or
   SEG_WAIT) in the code field, ``LAST_BLOCK`` to the armed block, and counts
@@ -247,6 +259,78 @@ the engine runs, about 0.3 ms for a peak found 4 s earlier. Software polls
 channel was armed at ``LAST_BLOCK`` and is pulling in. ``RESULT = 0x6B`` with
 state 0 means the result had already left the result table, and software
 searches again.
+
+AIDING command
+~~~~~~~~~~~~~~
+
+An AIDING changes the aiding word of a running channel from a given block on
+(Vector-tracking aiding, "Aiding word"). Software writes the new word into the
+channel's ``AIDING`` register, the block into ``BLOCK`` and then ``CMD = 4``, or
+``CMD = 0x14`` for the next possible block ``c + 2``. ``CMD[5]`` (FLUSH) also
+clears the way in cpg_pred for software's first steering segment. The run, the
+mailbox entry, the sequence number and the channel's state stay as they are,
+and CHAN_STATE is not raised.
+
+The command is checked in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Refusal
+   * - channel in HANDOVER
+     - BUSY (2)
+   * - channel not in PULL_IN, PLL_LOCK or TRACKING
+     - NOT_RUNNING (12)
+   * - block less than two blocks ahead, by the rule of START (not with NEXT)
+     - START_LATE (1)
+   * - FLUSH while an earlier flush is still outstanding
+     - BUSY (2)
+
+A status word reporting a loss can be judged between the check and the commit,
+because the commit waits for a cycle without a status word. We therefore look
+at the channel's state again in the commit cycle, and an AIDING whose channel
+has left the running states by then is refused with NOT_RUNNING. The loop
+never gets an aiding change for a channel that is not running.
+
+An accepted AIDING does the following:
+
+* sends a one-cycle pulse on ``loop_aid_valid`` with the channel, the value of
+  its ``AIDING`` register and the block, in the cycle in which the register
+  write is answered (without FLUSH);
+* with FLUSH, sends a one-cycle pulse on ``flush_valid`` in the same cycle,
+  with the channel number as ``flush_target`` and the block;
+* sets ``RESULT`` to ``0x104``, ``LAST_BLOCK`` to the block, and counts the
+  command in ``ACCEPTED``.
+
+A refused AIDING sets ``RESULT`` with bit 8 set (NOT_RUNNING reads ``0x1C8``),
+counts in ``REFUSED`` and raises CHAN_CMD. The loop sees the change only
+through ``loop_aid_*``, never through ``loop_cmd``, and the two never pulse in
+the same cycle.
+
+With FLUSH the register write is answered in the cycle after ``flush_done``,
+so the ring move has been taken before software can write the ring's
+``TAIL``. A time break while the unit waits makes cpg_pred answer at once.
+The command stays accepted (``RESULT`` ``0x104``) although the break puts the
+channel in IDLE. If ``flush_done`` has not come 56 cycles after the request,
+the write is answered anyway, to keep the register port within its 64 cycles.
+The flush then stays outstanding until its ``flush_done``, and a further AIDING
+with FLUSH is refused with BUSY until then. Note that the ring move may not
+have been taken when such an answer comes, so a ``TAIL`` written at once can
+lose its entries to the move.
+
+Example: L1 channel 7 tracks in scalar mode, ``BLOCK_L1`` reads 8990, and
+software wants the carrier external with records from block 9000 on, with the
+four orbital segments of its queue removed:
+
+.. code-block:: text
+
+   0x43EC AIDING = 0xC          (RECORD, CARRIER 2)
+   0x4384 BLOCK  = 9000
+   0x4380 CMD    = 0x24         (AIDING with FLUSH)
+
+``RESULT`` (``0x43E0``) then reads ``0x104``. ``0x118`` would mean START_LATE,
+and ``0x1C8`` that the channel was not running.
 
 Mailbox
 ~~~~~~~
@@ -380,14 +464,16 @@ Channel states
    * - 5
      - LOST
      - off
-     - the loop's LOST indication in PULL_IN, PLL_LOCK or TRACKING
+     - the loop's LOST indication without AIDED in PULL_IN, PLL_LOCK or
+       TRACKING
 
 Code 6 (ARMED) is reserved and never entered.
 
 The loop sends one ``lstat`` word per channel and integration. Each word of a
 channel in PULL_IN, PLL_LOCK or TRACKING is judged as follows, in this order:
 
-1. ``CPG_LSTAT_LOST`` set: the channel goes to LOST at once (reason LOST).
+1. ``CPG_LSTAT_LOST`` set and ``CPG_LSTAT_AIDED`` clear: the channel goes to
+   LOST at once (reason LOST).
 2. Otherwise, if the word meets the state's condition in the table below, the
    channel's count goes up by one, and when the count reaches the state's
    threshold the channel moves to the next state and the count restarts at 0.
@@ -412,6 +498,10 @@ channel in PULL_IN, PLL_LOCK or TRACKING is judged as follows, in this order:
      - ``CPG_LSTAT_PHASE_LOCK`` = 0
      - ``UNLOCK_COUNT``, default 8
      - PLL_LOCK, UNLOCK
+
+A word with both ``CPG_LSTAT_LOST`` and ``CPG_LSTAT_AIDED`` set comes from an
+integration that software steers, and it is judged by its lock flags in step
+2 like any other word. Software decides on such a channel from its records.
 
 A threshold of 0 acts as 1. Each of these changes sends ``loop_cmd`` kind 3
 (MODE) with the new state's mode and raises CHAN_STATE. The count also restarts
@@ -444,6 +534,11 @@ Where requests meet
        an ``lstat`` word
    * - a time break and a command
      - the command is refused with TIME_BREAK
+   * - a time break and an AIDING with FLUSH waiting for ``flush_done``
+     - the AIDING stays accepted, and the write is answered after the
+       ``flush_done`` that the break brings
+   * - an AIDING and a status word that reports a loss
+     - the word is judged first, and the AIDING is refused with NOT_RUNNING
    * - a time break and an ``lstat`` word
      - the word is ignored
    * - a time break and the handover engine's answer
@@ -464,7 +559,7 @@ Every other offset in the 128 bytes, and every channel beyond the build's,
 answers SLVERR. A write to a read-only register answers SLVERR and changes
 nothing. The staging registers and ``BLOCK`` and ``MODE`` are not reset, so
 software writes all of them before a START, and ``HANDOVER`` before a
-HANDOVER. Unused high bits of the narrow staging registers read as 0.
+HANDOVER. ``AIDING`` is reset to 0. Unused high bits of the narrow staging registers read as 0.
 
 .. list-table::
    :header-rows: 1
@@ -476,7 +571,7 @@ HANDOVER. Unused high bits of the narrow staging registers read as 0.
    * - ``0x00``
      - ``CMD``
      - W (reads 0)
-     - bits 1:0 command, bit 4 NEXT
+     - bits 2:0 command, bit 4 NEXT, bit 5 FLUSH
    * - ``0x04``
      - ``BLOCK``
      - RW
@@ -498,8 +593,9 @@ HANDOVER. Unused high bits of the narrow staging registers read as 0.
    * - ``0x60``
      - ``RESULT``
      - R
-     - bits 1:0 last command, bits 3:2 outcome (0 none, 1 accepted,
-       2 refused, 3 handover in progress), bits 7:4 code
+     - bits 1:0 last command (``CMD[1:0]``), bits 3:2 outcome (0 none,
+       1 accepted, 2 refused, 3 handover in progress), bits 7:4 code, bit 8
+       the last command was AIDING
    * - ``0x64``
      - ``LAST_BLOCK``
      - R
@@ -508,6 +604,12 @@ HANDOVER. Unused high bits of the narrow staging registers read as 0.
      - ``HANDOVER``
      - RW
      - bits 15:0 result number, bits 18:16 peak index of the next HANDOVER
+   * - ``0x6C``
+     - ``AIDING``
+     - RW
+     - bits 3:0 the staged aiding word (``CODE``, ``CARRIER``, ``RECORD``),
+       reset 0. A write with ``CARRIER`` = 3 answers SLVERR and changes
+       nothing
 
 State change reasons in ``STATUS``: 0 none (after reset), 1 COMMAND, 2 LOCK,
 3 UNLOCK, 4 LOST, 5 TIME_BREAK.
@@ -586,8 +688,22 @@ Ports
        the request is accepted when no write is pending
    * - ``loop_cmd_*``
      - out
-     - one-cycle pulse to cpg_loop: kind 1 START (run, initial mode), kind 2
-       STOP (run, mode 0), kind 3 MODE (run, new mode, loop state kept)
+     - one-cycle pulse to cpg_loop: kind 1 START (run, initial mode, aiding
+       word on ``loop_cmd_aiding``), kind 2 STOP (run, mode 0), kind 3 MODE
+       (run, new mode, loop state kept). ``loop_cmd_aiding`` is 0 with STOP
+       and MODE
+   * - ``loop_aid_valid``, ``loop_aid_channel``, ``loop_aid_word``,
+       ``loop_aid_block``
+     - out
+     - an accepted AIDING to cpg_loop, one-cycle pulse, always taken
+   * - ``flush_valid``, ``flush_target``, ``flush_block``
+     - out
+     - an accepted AIDING with FLUSH to cpg_pred, one-cycle pulse, always
+       taken
+   * - ``flush_done``
+     - in
+     - from cpg_pred, one-cycle pulse once the flush's ring move has been
+       taken or the flush has been cut short by a time break
    * - ``lstat_*``
      - in
      - loop status words, at most one per cycle
