@@ -1545,10 +1545,10 @@ module tb_chan #(
     // the other band's block does not count
     if (L5_EN != 0) command(ch, AIDING, l1_block + 2, `CPG_MODE_OFF);
 
-    // accepted in pull-in and PLL lock too
+    // accepted in pull-in and PLL lock too, and FLUSH means nothing to START
     set_aiding(ch, 32'h1);
     stage_random(ch);
-    command(ch, START | NEXT, 32'd0, `CPG_MODE_FLL);
+    command(ch, START | NEXT | FLUSH, 32'd0, `CPG_MODE_FLL);
     command(ch, AIDING | NEXT, 32'd0, `CPG_MODE_OFF);
     set_aiding(ch, 32'h8);
     stage_random(ch);
@@ -1557,7 +1557,7 @@ module tb_chan #(
     check_all();
 
     // STOP carries no word and a stopped channel is refused
-    command(ch, STOP, band_block(ch) + 2, `CPG_MODE_OFF);
+    command(ch, STOP | FLUSH, band_block(ch) + 2, `CPG_MODE_OFF);
     command(ch, AIDING | NEXT, 32'd0, `CPG_MODE_OFF);
 
     // a lost channel is refused
