@@ -137,11 +137,11 @@ module cpg_chan #(
   localparam [3:0] E_FLUSH = 4'd9;
   localparam [4:0] HANDOVER_READS = 5'd24;
   localparam [4:0] AIDING_READS = 5'd1;
+  localparam [1:0] CARRIER_RESERVED = 2'd3;
 
   // A flush that cpg_pred has not finished by this age of the request is
   // answered anyway, so that the register port keeps its 64-cycle limit.
   localparam [5:0] FLUSH_ANSWER_AGE = 6'd56;
-  localparam [1:0] CARRIER_RESERVED = 2'd3;
 
   // Register the time break before it fans out to every channel and into the
   // mailbox grant, which the lanes see combinationally.
@@ -763,6 +763,7 @@ module cpg_chan #(
       final_refuse = `CPG_CHAN_REFUSE_NONE;
     end
   end
+
   wire handover_done = (engine_reg == E_HANDOVER) && (engine_next == E_IDLE);
   wire handover_kept = commit_fire && ff_done_ok;
   wire [3:0] handover_code = commit_fire ? ff_done_reason : `CPG_CHAN_REFUSE_TIME_BREAK;
