@@ -559,7 +559,8 @@ Every other offset in the 128 bytes, and every channel beyond the build's,
 answers SLVERR. A write to a read-only register answers SLVERR and changes
 nothing. The staging registers and ``BLOCK`` and ``MODE`` are not reset, so
 software writes all of them before a START, and ``HANDOVER`` before a
-HANDOVER. ``AIDING`` is reset to 0. Unused high bits of the narrow staging registers read as 0.
+HANDOVER. ``AIDING`` is reset to 0. Unused high bits of the narrow staging
+registers read as 0.
 
 .. list-table::
    :header-rows: 1
