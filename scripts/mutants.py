@@ -291,6 +291,16 @@ def pick_test(unit, path, tests):
     return best[1] if best else ""
 
 
+def changed_lines(revision, path):
+    """Line numbers of path added or changed since revision (every line of a new file)."""
+    diff = subprocess.check_output(["git", "diff", "-U0", revision, "--", path], text=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + length))
+    return numbers
+
+
 def draw(options):
     if not os.path.exists(options.manifest):
         subprocess.check_call(["make", "-s", "manifest"])
@@ -304,8 +314,11 @@ def draw(options):
 
     candidates = {}
     for path in files:
+        fresh = changed_lines(options.since, path) if options.since else None
         for number, text, code in code_lines(path):
             if (path, str(number)) in taken:
+                continue
+            if fresh is not None and number not in fresh:
                 continue
             change = mutate(code, text)
             if not change or change[0] == text:
@@ -490,6 +503,8 @@ def main():
                              choices=["any", "control", "data"])
     draw_parser.add_argument("--files", default="", help="RTL files, if not the unit's own")
     draw_parser.add_argument("--test", default="", help="test for every drawn row")
+    draw_parser.add_argument("--since", default="",
+                             help="draw only lines added or changed since this revision")
 
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--unit", default="")
