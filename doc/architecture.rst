@@ -134,6 +134,49 @@ A correction from a dump in block ``k`` takes effect at the start of block
 ``k + 2``. With a lane at 72.5% load, one block of latency is spent waiting for
 the ring and the lane, and the loop has the next block to compute.
 
+Vector-tracking aiding
+----------------------
+
+In vector tracking the navigation filter in flight software closes the loops of
+all channels through one estimate of position, velocity and clock, so a weak
+channel is held by the strong ones. The filter stays in software. The block
+gives it two things: a discriminator record of every integration, exact to the
+sample, and a way to take a channel's code loop, carrier loop or both away from
+the loop filter at an exact block. Steering then comes through the prediction
+rings as segments, which are already exactly timed polynomials of frequency,
+rate, jerk and code rate.
+
+Each channel has an aiding word (code external, carrier scalar, aided or
+external, records on). START and HANDOVER set it at once from a staged
+register. A running channel changes it with the AIDING command, which names a
+block like START does. cpg_chan checks the command and hands word and block to
+cpg_loop, which keeps the word in force and one pending word per channel and
+switches at the first integration whose last dump is in that block. The word
+gates the PLL, FLL and DLL terms of the filters. Everything else keeps running,
+so the lock flags, C/N0 and the records stay meaningful. A channel steered from
+outside is never moved to LOST and never falls back to Costas on a mismatch
+count, because at low C/N0 it trips both by chance and software is the one that
+knows better.
+
+The record is formed from what the integration already holds, so the loop's
+cycle budget does not change. It adds the offset part of the NCO (``F_o``,
+``R_o``, ``G_dll``) as the lane held it at the integration's last code epoch,
+which the dump now carries. Without it software could not know ``F_o``, which
+keeps growing by ``R_o`` after the PLL stops writing. Records go through a FIFO of
+eight to a third client of the DMA writer and into their own output ring. A full
+FIFO or ring drops the record and counts it, and the next record of the channel
+carries the count, so the loop never waits on memory. The writer interleaves its
+clients burst by burst, so a record does not queue behind a 128 KB map.
+
+Two changes make steering by segments timely. AIDING may flush the target's
+queue from its block on and move the ring's HEAD to its TAIL, so a channel
+leaving scalar tracking with four orbital segments queued seconds ahead takes
+software's first steering segment at once. And a segment written three blocks
+ahead must be fetched within about two blocks less a lane turn (16,900 cycles on
+L5). cpg_pred wakes a resting target as soon as software writes its ring's TAIL
+and keeps up to four reads in flight, so every target is served in time even
+when all of them are given a segment at once.
+
 Budgets
 -------
 
@@ -160,3 +203,7 @@ Budgets
      - up to 36 dumps per block period
      - one dump per 64 cycles
      - under 15%
+   * - discriminator records
+     - 36,000 records of 128 bytes per second at 1-ms integrations
+     - 5.7 GB/s AXI4 master
+     - under 0.1%
