@@ -282,3 +282,64 @@ changed the design or its specification.
        and commands alike.
      - ``corr_due_wrap``, ``corr_cmd_due_wrap`` and both proofs of
        ``corr_apply``.
+
+Vector-tracking aiding
+----------------------
+
+The plan for vector-tracking aiding was reviewed on its own, with the
+requirements, the plan and the interface specification as it stood before the
+feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A channel tracking on 1-s orbital segments has four of them queued.
+       Software enters vector mode and writes its first steering segment, which
+       joins the ring behind them and switches only after all four, seconds
+       later.
+     - critical
+     - AIDING may carry FLUSH. Queued segments switching at or after its block
+       are removed and the ring's HEAD moves to its TAIL before the command is
+       answered. The segment in force goes on until software's next one.
+     - PENDING_V1
+   * - Software reads BLOCK showing ``k`` while the L5 lane is near the end of
+       block ``k + 1`` and writes a segment for ``k + 2`` to an empty ring. The
+       target rests up to 1,024 cycles, then 37 other targets are served one
+       request at a time, and the lane looks the segment up about 1,050 cycles
+       before its block, so it lands a block late with SEG_LATE.
+     - major
+     - The rule is stated against the band's BLOCK register with a three-block
+       lead. A TAIL write wakes its target at once, and cpg_pred keeps up to four
+       requests in flight, so every target is served within two blocks less a
+       turn (16,900 cycles on L5).
+     - PENDING_V2
+   * - The PLL has learned a 0.5 Hz/s miss into ``R_o``. With the carrier
+       external ``dR`` is 0, so ``R_o`` is frozen but ``F_o`` keeps growing by
+       0.5 Hz each second. Software that takes ``F_o`` as constant is a quarter
+       cycle off after 1 s, and neither value can be read back.
+     - major
+     - Records carry ``F_o``, ``R_o`` and ``G_dll`` at the integration's last
+       code epoch, carried from the lane in the dump, so any record gives the
+       whole offset part.
+     - PENDING_V3
+   * - A channel held externally at 14 dB-Hz with 20-ms wiped integrations
+       trips the wipe-mismatch detector by chance (13% per 2.56-s window at
+       reset values) and falls back to Costas, losing the wipe on exactly the
+       channels vector tracking is for.
+     - major
+     - While CARRIER or CODE is not 0 the detector flags and counts but never
+       falls back, and LOST is reported but not acted on.
+     - PENDING_V4
+   * - A channel in vector mode is restarted by START with a scalar staged word
+       and then given AIDING for a later block. The START's word waits as
+       pending and the AIDING replaces it, so the new run pulls in with its
+       loops off and nobody steering.
+     - major
+     - START and HANDOVER set the word in force at once and clear any pending
+       word. Only AIDING makes a pending word.
+     - PENDING_V5
