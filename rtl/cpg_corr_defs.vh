@@ -32,7 +32,7 @@
 `define CPG_CTXA_CORR_SEEN 360
 
 // running context (written at the end of every turn)
-`define CPG_CTXB_W 1382
+`define CPG_CTXB_W 1542
 `define CPG_CTXB_PHASE 95:0
 `define CPG_CTXB_CODE_FRAC 135:96
 `define CPG_CTXB_CODE_CHIP 149:136
@@ -57,6 +57,9 @@
 `define CPG_CTXB_FLAG_LATE_CORR 1379
 `define CPG_CTXB_FLAG_SEG_LATE 1380
 `define CPG_CTXB_FLAG_PARTIAL 1381
+`define CPG_CTXB_PEND_FREQ_O 1445:1382
+`define CPG_CTXB_PEND_RATE_O 1509:1446
+`define CPG_CTXB_PEND_CODE_DLL 1541:1510
 
 // plan kinds
 `define CPG_PLAN_SKIP 2'd0

@@ -131,6 +131,9 @@ module cpg_corr_lane #(
   wire [     `CPG_FREQ_W-1:0] plan_freq;
   wire [     `CPG_FREQ_W-1:0] plan_rate;
   wire [`CPG_CODE_RATE_W-1:0] plan_code_rate;
+  wire [     `CPG_FREQ_W-1:0] plan_freq_o;
+  wire [     `CPG_FREQ_W-1:0] plan_rate_o;
+  wire [`CPG_CODE_CORR_W-1:0] plan_code_dll;
   wire                        plan_switch_mid;
   wire [              OW-1:0] plan_switch_offset;
   wire [     `CPG_FREQ_W-1:0] plan_switch_freq;
@@ -196,6 +199,9 @@ module cpg_corr_lane #(
       .plan_freq            (plan_freq),
       .plan_rate            (plan_rate),
       .plan_code_rate       (plan_code_rate),
+      .plan_freq_o          (plan_freq_o),
+      .plan_rate_o          (plan_rate_o),
+      .plan_code_dll        (plan_code_dll),
       .plan_switch_mid      (plan_switch_mid),
       .plan_switch_offset   (plan_switch_offset),
       .plan_switch_freq     (plan_switch_freq),
@@ -479,6 +485,9 @@ module cpg_corr_lane #(
       .load_freq        (plan_freq),
       .load_rate        (plan_rate),
       .load_code_rate   (plan_code_rate),
+      .load_freq_o      (plan_freq_o),
+      .load_rate_o      (plan_rate_o),
+      .load_code_dll    (plan_code_dll),
       .gen_enable       (gen_enable),
       .skip_first       (start_reg),
       .turn_len         (gen_enable ? FULL_TURN : STOP_TURN),

@@ -23,6 +23,9 @@ module cpg_corr_lane_dp #(
     input [         `CPG_FREQ_W-1:0] load_freq,
     input [         `CPG_FREQ_W-1:0] load_rate,
     input [    `CPG_CODE_RATE_W-1:0] load_code_rate,
+    input [         `CPG_FREQ_W-1:0] load_freq_o,
+    input [         `CPG_FREQ_W-1:0] load_rate_o,
+    input [    `CPG_CODE_CORR_W-1:0] load_code_dll,
     input                            gen_enable,
     input                            skip_first,
     input [    `CPG_CORR_TURN_W-1:0] turn_len,
@@ -230,6 +233,58 @@ module cpg_corr_lane_dp #(
   end
 
   // ---------------------------------------------------------------------------
+  // Offset part of the carrier frequency
+  // ---------------------------------------------------------------------------
+  // F_o steps by R_o >>> 8 in two skewed 32-bit slices, like the carrier NCO. R_o
+  // and G_dll only change at a block start, so they hold for the turn.
+  localparam FW = `CPG_FREQ_W;
+  localparam FSW = FW / 2;
+
+  reg [FSW-1:0] freq_o_low_reg;
+  reg [FSW-1:0] freq_o_high_reg;
+  reg [FSW-1:0] freq_o_low_d1_reg;
+  reg freq_o_carry_reg;
+  reg freq_o_advance1_reg;
+  reg [FW-1:0] rate_o_reg;
+  reg [`CPG_CODE_CORR_W-1:0] code_dll_reg;
+
+  wire [FW-1:0] rate_o_step = {
+    {`CPG_RATE_SHIFT{rate_o_reg[FW-1]}}, rate_o_reg[FW-1:`CPG_RATE_SHIFT]
+  };
+  wire [FSW:0] freq_o_low_sum = {1'b0, freq_o_low_reg} + {1'b0, rate_o_step[FSW-1:0]};
+  wire [             FSW-1:0] freq_o_high_sum = freq_o_high_reg + rate_o_step[FW-1:FSW] +
+      {{(FSW - 1) {1'b0}}, freq_o_carry_reg};
+  // F_o of the sample the code NCO flags as an epoch in this cycle
+  wire [FW-1:0] epoch_freq_o = {freq_o_high_reg, freq_o_low_d1_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      freq_o_advance1_reg <= 1'b0;
+    end else begin
+      freq_o_advance1_reg <= advance & ~load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      freq_o_low_reg   <= load_freq_o[FSW-1:0];
+      freq_o_high_reg  <= load_freq_o[FW-1:FSW];
+      freq_o_carry_reg <= 1'b0;
+      rate_o_reg       <= load_rate_o;
+      code_dll_reg     <= load_code_dll;
+    end else begin
+      if (advance) begin
+        freq_o_low_reg   <= freq_o_low_sum[FSW-1:0];
+        freq_o_carry_reg <= freq_o_low_sum[FSW];
+      end
+      if (freq_o_advance1_reg) begin
+        freq_o_high_reg <= freq_o_high_sum;
+      end
+    end
+    freq_o_low_d1_reg <= freq_o_low_reg;
+  end
+
+  // ---------------------------------------------------------------------------
   // Replica and carrier history
   // ---------------------------------------------------------------------------
   reg [RW-1:0] rhist_reg[0:HN-1];
@@ -360,6 +415,9 @@ module cpg_corr_lane_dp #(
   reg [`CPG_INDEX_W-1:0] pend_index_reg;
   reg [`CPG_PERIOD_W-1:0] pend_period_reg;
   reg pend_sec_reg;
+  reg [FW-1:0] pend_freq_o_reg;
+  reg [FW-1:0] pend_rate_o_reg;
+  reg [`CPG_CODE_CORR_W-1:0] pend_code_dll_reg;
 
   wire [TW-1:0] epoch_count = stage_count_reg[1*TW+:TW];
   wire epoch_wraps = (epoch_count[OW-1:0] == {OW{1'b1}});
@@ -367,6 +425,10 @@ module cpg_corr_lane_dp #(
       {block, epoch_count[OW-1:0] + 1'b1};
   wire epoch_sec_chip = (sec_len != {(`CPG_SEC_INDEX_W + 1) {1'b0}}) && sec_word[epoch_sec[5:0]];
   wire [TW-1:0] point9 = stage_count_reg[8*TW+:TW];
+  // A saved dump whose close is LAG samples into the turn has its epoch on the block's
+  // first sample. Its offset part is the state after this block's correction or START,
+  // which the turn before could not know, so it is taken from the plan at the load.
+  wire load_pend_at_start = (load_ctx[`CPG_CTXB_PEND_TURN] == LAG);
   // The close is decided a stage early, because it steers every accumulator. The
   // dump record cannot change in between, as epochs are far more than a stage apart.
   reg close9_reg;
@@ -396,6 +458,24 @@ module cpg_corr_lane_dp #(
       pend_sec_reg    <= epoch_sec_chip;
     end else if (close9) begin
       pend_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      if (load_pend_at_start) begin
+        pend_freq_o_reg   <= load_freq_o;
+        pend_rate_o_reg   <= load_rate_o;
+        pend_code_dll_reg <= load_code_dll;
+      end else begin
+        pend_freq_o_reg   <= load_ctx[`CPG_CTXB_PEND_FREQ_O];
+        pend_rate_o_reg   <= load_ctx[`CPG_CTXB_PEND_RATE_O];
+        pend_code_dll_reg <= load_ctx[`CPG_CTXB_PEND_CODE_DLL];
+      end
+    end else if (code_epoch) begin
+      pend_freq_o_reg   <= epoch_freq_o;
+      pend_rate_o_reg   <= rate_o_reg;
+      pend_code_dll_reg <= code_dll_reg;
     end
   end
 
@@ -490,13 +570,17 @@ module cpg_corr_lane_dp #(
   end
 
   // Dump: capture at the epoch, then apply the secondary chip
-  reg                                 capture_valid_reg;
-  reg [                  2*NT*AW-1:0] capture_acc_reg;
-  reg [`CPG_DUMP_W-1:`CPG_DUMP_ACC_W] capture_info_reg;
-  reg                                 capture_sec_reg;
-  reg                                 dump_valid_reg;
-  reg [              `CPG_DUMP_W-1:0] dump_data_reg;
-  reg [                         17:0] dump_flags;
+  localparam OFFSET_W = 2 * FW + `CPG_CODE_CORR_W;
+  localparam INFO_W = `CPG_DUMP_W - `CPG_DUMP_ACC_W - OFFSET_W;
+
+  reg                              capture_valid_reg;
+  reg [               2*NT*AW-1:0] capture_acc_reg;
+  reg [                INFO_W-1:0] capture_info_reg;
+  reg                              capture_sec_reg;
+  reg                              dump_valid_reg;
+  reg [`CPG_DUMP_ACC_W+INFO_W-1:0] dump_data_reg;
+  reg [                      17:0] dump_flags;
+  reg [           `CPG_DUMP_W-1:0] dump_word;
 
   always @(*) begin
     dump_flags                       = 18'd0;
@@ -554,11 +638,21 @@ module cpg_corr_lane_dp #(
   endgenerate
 
   always @(posedge clk) begin
-    dump_data_reg[`CPG_DUMP_W-1:`CPG_DUMP_ACC_W] <= capture_info_reg;
+    dump_data_reg[`CPG_DUMP_ACC_W+INFO_W-1:`CPG_DUMP_ACC_W] <= capture_info_reg;
+  end
+
+  // The offset part goes to the FIFO straight from the pending record, which holds
+  // until the next code epoch or load, both far beyond the push, so it needs no copy.
+  always @(*) begin
+    dump_word                             = {`CPG_DUMP_W{1'b0}};
+    dump_word[`CPG_DUMP_ACC_W+INFO_W-1:0] = dump_data_reg;
+    dump_word[`CPG_DUMP_FREQ_O]           = pend_freq_o_reg;
+    dump_word[`CPG_DUMP_RATE_O]           = pend_rate_o_reg;
+    dump_word[`CPG_DUMP_CODE_DLL]         = pend_code_dll_reg;
   end
 
   assign dump_valid = dump_valid_reg;
-  assign dump_data  = dump_data_reg;
+  assign dump_data  = dump_word;
 
   // ---------------------------------------------------------------------------
   // Measurement snapshot
@@ -628,6 +722,9 @@ module cpg_corr_lane_dp #(
     save_bits[`CPG_CTXB_FLAG_LATE_CORR] = flag_late_corr_reg;
     save_bits[`CPG_CTXB_FLAG_SEG_LATE]  = flag_seg_late_reg;
     save_bits[`CPG_CTXB_FLAG_PARTIAL]   = flag_partial_reg;
+    save_bits[`CPG_CTXB_PEND_FREQ_O]    = pend_freq_o_reg;
+    save_bits[`CPG_CTXB_PEND_RATE_O]    = pend_rate_o_reg;
+    save_bits[`CPG_CTXB_PEND_CODE_DLL]  = pend_code_dll_reg;
   end
 
   assign save_ctx = save_bits;

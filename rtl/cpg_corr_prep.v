@@ -72,6 +72,9 @@ module cpg_corr_prep #(
     output [         `CPG_FREQ_W-1:0] plan_freq,
     output [         `CPG_FREQ_W-1:0] plan_rate,
     output [    `CPG_CODE_RATE_W-1:0] plan_code_rate,
+    output [         `CPG_FREQ_W-1:0] plan_freq_o,
+    output [         `CPG_FREQ_W-1:0] plan_rate_o,
+    output [    `CPG_CODE_CORR_W-1:0] plan_code_dll,
     output                            plan_switch_mid,
     output [     `CPG_BLOCK_LOG2-1:0] plan_switch_offset,
     output [         `CPG_FREQ_W-1:0] plan_switch_freq,
@@ -979,6 +982,9 @@ module cpg_corr_prep #(
   assign plan_freq             = f0_reg;
   assign plan_rate             = rinc0_reg;
   assign plan_code_rate        = g0_reg;
+  assign plan_freq_o           = fo1_reg;
+  assign plan_rate_o           = ro1_reg;
+  assign plan_code_dll         = gdll1_reg;
   assign plan_switch_mid       = switch_mid_reg;
   assign plan_switch_offset    = switch_offset_reg;
   assign plan_switch_freq      = fsw_reg;
