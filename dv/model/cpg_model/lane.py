@@ -24,20 +24,27 @@ class Dump:
     index: int
     sums: list
     flags: int
+    freq_o: int = 0
+    rate_o: int = 0
+    code_dll: int = 0
 
     @property
     def block(self):
         return self.index >> 10
 
     def pack(self):
-        """Tap t holds I in bits 72t+35:72t and Q in bits 72t+71:72t+36."""
+        """Tap t holds I in bits 72t+35:72t and Q in bits 72t+71:72t+36.
+
+        The offset part is the step-4 state at the epoch sample.
+        """
         accumulators = 0
         for tap, (in_phase, quadrature) in enumerate(self.sums):
             accumulators |= wrap(int(in_phase), ACC_W) << (2 * ACC_W * tap)
             accumulators |= wrap(int(quadrature), ACC_W) << (2 * ACC_W * tap + ACC_W)
         return DEFS.pack("DUMP", acc=accumulators, channel=self.channel, run=self.run,
                          period=self.period, epoch_index=self.index, block=self.block,
-                         flags=self.flags)
+                         flags=self.flags, freq_o=self.freq_o, rate_o=self.rate_o,
+                         code_dll=self.code_dll)
 
 
 def flag(name):
@@ -116,8 +123,10 @@ def correlate(channel, samples_i, samples_q, first, spacing, channel_id, run,
             in_phase = sign * sums[tap][0][number]
             quadrature = sign * sums[tap][1][number]
             tap_sums.append((int(wrap_signed(in_phase, ACC_W)), int(wrap_signed(quadrature, ACC_W))))
+        offset, _ = channel.state_at(int(epoch_sample))
         dumps.append(Dump(channel=channel_id, run=run, period=state.period, index=int(epoch_sample),
-                          sums=tap_sums, flags=flags))
+                          sums=tap_sums, flags=flags, freq_o=offset.freq_o, rate_o=offset.rate_o,
+                          code_dll=offset.code_dll))
     return dumps
 
 

@@ -413,6 +413,64 @@ def case_invalid_block():
     return case, []
 
 
+def offset_corrections(case, first_epoch, blocks_between):
+    """R_o not 0 from the START, and corrections where the offset part of a dump is decided.
+
+    A code epoch is placed on the first sample of a block and a correction with dF, dR
+    and dG is due at that block, so the dump reports the corrected state. A second
+    correction is due at the block after the next epoch, which the dump must not see.
+    """
+    start = case.first_block
+    run = case.schedule.run
+    state = case.schedule.state
+    state.rate_o = signed(-(7 << 36), 64)
+    state.code_dll = signed(-4200, 32)
+    place_epoch(case, BLOCK * first_epoch)
+    case.schedule.corrections = [
+        Correction(seq=1, run=run, block=first_epoch, dfreq=5 << 40, drate=-(3 << 38),
+                   dcode=777, visible_block=first_epoch - 1),
+    ]
+    dumps = case.build()[3]
+    after = [dump.index for dump in dumps if dump.index > BLOCK * first_epoch]
+    if not after:
+        raise SystemExit(f"{case.name}: no code epoch after block {first_epoch}")
+    second = (after[0] >> 10) + 1
+    case.schedule.corrections.append(
+        Correction(seq=2, run=run, block=second, dfreq=-(9 << 39), drate=(1 << 40) + 3,
+                   dcode=-31000, visible_block=second - 1))
+    corners = [("epoch", BLOCK * first_epoch), ("applied", first_epoch), ("applied", second),
+               ("moving", start)]
+    return corners, after[0]
+
+
+def case_offset_epoch_corrections():
+    start = 500000
+    case = base_case("offset_epoch_corrections", BAND_L1, codes.ca_code(5), 20, start, 30,
+                     doppler=-760.0, rate=0.3, channel_id=8, spacing=(3, 8))
+    case.description = """The offset part of every dump with R_o not 0, so F_o grows between
+    epochs. A correction is due at block first+6, whose first sample is a code epoch,
+    and another at the block after the next epoch, which falls in the last 31 samples
+    of block first+25 and is sent in the turn of that correction's block."""
+    corners, second_epoch = offset_corrections(case, start + 6, 19)
+    if (second_epoch & (BLOCK - 1)) < BLOCK - 31:
+        raise SystemExit(f"{case.name}: the second epoch {second_epoch} is not near a block end")
+    add_epochs(case, 2 * BLOCK * (start + 6), 1)
+    return case, corners
+
+
+def case_offset_epoch_corrections_l5():
+    rng = np.random.default_rng(21)
+    start = 1900000
+    case = base_case("offset_epoch_corrections_l5", BAND_L5, codes.random_code(10230, rng), 21,
+                     start, 48, doppler=1330.0, rate=-0.6, channel_id=29, spacing=(1, 4))
+    case.description = """The corrections of offset_epoch_corrections on an L5 channel with a
+    random 10230-chip code, with the first on the code epoch at the start of block
+    first+4."""
+    corners, _ = offset_corrections(case, start + 4, 39)
+    add_epochs(case, BLOCK * (start + 4), 1)
+    return case, corners
+
+
 CASES = {
     "epoch_block_edges": case_epoch_block_edges,
     "dump_across_blocks": case_dump_across_blocks,
@@ -423,6 +481,8 @@ CASES = {
     "invalid_block": case_invalid_block,
     "correction_edges": case_correction_edges,
     "correction_edges_l5": case_correction_edges_l5,
+    "offset_epoch_corrections": case_offset_epoch_corrections,
+    "offset_epoch_corrections_l5": case_offset_epoch_corrections_l5,
 }
 
 
@@ -442,6 +502,10 @@ def check_corners(case, corners, channel, dumps):
             state, _ = channel.state_at(value)
             if state.freq_p != signed(case.schedule.segments[0].freq, 64):
                 errors.append(f"segment not loaded at {value}")
+        if kind == "moving":
+            # F_o grows by R_o >>> 8 a sample, so successive dumps report different F_o
+            if len({dump.freq_o for dump in dumps}) < len(dumps) or len(dumps) < 2:
+                errors.append("F_o does not move between dumps")
         if kind in ("applied", "ignored"):
             before = channel.block_states[value]
             after, _ = channel.state_at(BLOCK * value)

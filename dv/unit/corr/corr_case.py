@@ -73,12 +73,14 @@ def tcfg_word(code_len, sec_len, boc, band, kaid, g_nom):
                  (kaid, 32, 32), (g_nom, 64, 40)])
 
 
-def dump_word(acc, channel, run, period, index, flags):
+def dump_word(acc, channel, run, period, index, flags, offset):
     word = 0
     for n, value in enumerate(acc):
         word |= (value & ACC_MASK) << (36 * n)
+    freq_o, rate_o, code_dll = offset
     return word | pack([(channel, 432, 6), (run, 438, 8), (period, 446, 32), (index, 478, 64),
-                        (index >> 10, 542, 32), (flags, 574, 18)])
+                        (index >> 10, 542, 32), (flags, 574, 18), (freq_o, 592, 64),
+                        (rate_o, 656, 64), (code_dll, 720, 32)])
 
 
 def snap_word(channel, flags, epoch, period, chip, frac, cycles, carrier, freq, rate):
@@ -126,7 +128,7 @@ class Channel:
         self.acc = [0] * 12
         self.dump_flags = 0
         self.partial = False
-        self.epochs = []          # pending (index, period, sec_bit)
+        self.epochs = []          # pending [index, period, sec_bit, offset part]
         self.flag_marks = {}      # sample -> flag bits from the block start
         self.block_flags = {}     # block -> (invalid)
         self.dumps = []
@@ -161,8 +163,15 @@ class Channel:
             return a * (32 - w) + b * w
         return 32 * b
 
+    def offset(self):
+        return (self.Fo, self.Ro, self.Gdll)
+
     def step(self, m):
-        """Step from sample m to m + 1; returns an epoch record or None."""
+        """Step from sample m to m + 1; returns an epoch record or None.
+
+        An epoch on a block's first sample gets its offset part after that block's
+        correction, so it is left open here.
+        """
         self.P = (self.P + self.freq()) & M96
         self.Fp = signed(self.Fp + (signed(self.Rp, 64) >> 8), 64)
         self.Fo = signed(self.Fo + (signed(self.Ro, 64) >> 8), 64)
@@ -172,11 +181,13 @@ class Channel:
             x -= self.target.code_len << 40
             ended = self.sec
             bit = self.target.sec_code[ended] if self.target.sec_len else 0
-            epoch = (m + 1, self.period, bit)
+            epoch = [m + 1, self.period, bit, None]
             self.period = (self.period + 1) & M32
             if self.target.sec_len:
                 self.sec = (self.sec + 1) % self.target.sec_len
         self.chip, self.frac = x >> 40, x & M40
+        if epoch is not None and (m + 1) % BLOCK != 0:
+            epoch[3] = self.offset()
         return epoch
 
     def load_state(self, s):
@@ -214,8 +225,7 @@ class Channel:
             m = self.next_point
             self.next_point += 1
             if self.epochs and self.epochs[0][0] == m:
-                index, period, bit = self.epochs.pop(0)
-                self.close_dump(index, period, bit)
+                self.close_dump(*self.epochs.pop(0))
             if self.stop_sample is not None and m >= self.stop_sample:
                 continue
             i, q = samples[m]
@@ -240,7 +250,7 @@ class Channel:
             return 0
         return self.replica[m]
 
-    def close_dump(self, index, period, bit):
+    def close_dump(self, index, period, bit, offset):
         flags = self.dump_flags
         if self.partial:
             flags |= 1 << DF_PARTIAL
@@ -250,7 +260,7 @@ class Channel:
             flags |= 1 << DF_BAND
         sign = -1 if bit else 1
         acc = [(sign * a) & ACC_MASK for a in self.acc]
-        self.dumps.append((index, dump_word(acc, self.ch, self.run, period, index, flags)))
+        self.dumps.append((index, dump_word(acc, self.ch, self.run, period, index, flags, offset)))
         self.acc = [0] * 12
         self.dump_flags = 0
         self.partial = False
@@ -346,6 +356,10 @@ class Lane:
                 else:
                     switch_at = start
         chan.flag_marks[base] = marks
+        # an epoch on this block's first sample reports the offset part after step 1
+        for epoch in chan.epochs:
+            if epoch[0] == base:
+                epoch[3] = chan.offset()
         meta_epoch = case.epochs.get(k)
         for m in range(base, base + BLOCK):
             if m == switch_at:
@@ -410,6 +424,7 @@ class Case:
         self.break_after = None
         self.restart_block = None
         self.restart_blocks = 0
+        self.expect_dumps = []
 
     # ---- configuration helpers ----------------------------------------------
     def lane_channels(self, lane):
@@ -574,7 +589,7 @@ class Case:
                 w("status %d %d %d %d %d" % (chan.ch, int(chan.running), chan.run, chan.cmd_seq,
                                              int(chan.start_late)))
                 for _, word in chan.dumps:
-                    w("dump %d %0148x" % (chan.ch, word))
+                    w("dump %d %0188x" % (chan.ch, word))
                 for word in chan.snaps:
                     w("snap %d %064x" % (chan.ch, word))
         w("samples %d" % self.sample_seed)
@@ -910,6 +925,36 @@ def scenario(name, seed):
         case.epochs = {42: (42 * BLOCK + 5, 1), 44: (44 * BLOCK + 900, 2),
                        23: (23 * BLOCK + 17, 3), 25: (25 * BLOCK + 1000, 4)}
 
+    elif name in ("offset", "l5_offset"):
+        # The offset part of the dumps with R_o not 0, so F_o grows between epochs:
+        # corrections on a block whose first sample is a code epoch, an epoch in the
+        # last 31 samples of a block and one on its last sample, each closed in the
+        # next turn after a correction, and a START on an epoch sample of the old run.
+        case.blocks = 16
+        case.sample_cycles = 6
+        lane = 0 if case.band == 0 else 2
+        case.lanes = [lane]
+        first_ch = case.lane_channels(lane)[0]
+        g_nom = (1023 << 40) // 2047 + 3
+        plan = [(44 * BLOCK, 44), (45 * BLOCK + 1023, 46), (46 * BLOCK, None),
+                (44 * BLOCK + 1000, 45)]
+        for number, (epoch, due) in enumerate(plan):
+            ch = first_ch + number
+            case.add_target(ch, code_len=1023, g_nom=g_nom)
+            rate_o = rng.getrandbits(52) - (1 << 51)
+            state = base_state(rng, {"Ro": rate_o & M64, "Gdll": rng.randint(-3000, 3000) & M32})
+            place_epoch(case, ch, state, 41, epoch, 12)
+            case.start(ch, 40, 41, 1, 10 + number, state)
+            # the epoch must be there, except the one the START drops
+            case.expect_dumps.append((ch, epoch, due is not None))
+            if due is not None:
+                case.correction(ch, due - 1, 1, 10 + number, due, rng.getrandbits(50) - (1 << 49),
+                                rng.getrandbits(40) - (1 << 39), rng.randint(-90000, 90000))
+            else:
+                restart = base_state(rng, {"Ro": (rng.getrandbits(52) - (1 << 51)) & M64,
+                                           "Gdll": rng.randint(-3000, 3000) & M32})
+                case.start(ch, 45, 46, 2, 30 + number, restart)
+
     elif name.startswith("random") or name.startswith("l5_random"):
         random_lane(case, rng)
 
@@ -920,7 +965,7 @@ def scenario(name, seed):
 
 SCENARIOS = ["basic", "epoch_edges", "doppler_zero", "seg_code_meas", "corr_k2", "stale_corr",
              "due_wrap", "cmd_due_wrap", "late", "overrun", "l5_overrun", "budget", "time_break", "l5_basic", "l5_budget", "random_1",
-             "random_2", "random_3", "l5_random_4", "l5_random_5"]
+             "random_2", "random_3", "l5_random_4", "l5_random_5", "offset", "l5_offset"]
 
 
 def build(name, seed):
@@ -932,6 +977,11 @@ def build(name, seed):
         if k not in case.epochs and k - 1 not in case.epochs and k + 1 not in case.epochs:
             case.epochs[k] = (k * BLOCK + case.rng.randint(0, BLOCK - 1), 100 + k)
     case.run_model()
+    for ch, index, sent in case.expect_dumps:
+        chan = [c for l in case.lane_models.values() for c in l.channels if c.ch == ch][0]
+        if (index in [i for i, _ in chan.dumps]) != sent:
+            raise SystemExit("%s: channel %d %s a dump at %d" % (name, ch, "lacks" if sent else "has",
+                                                                 index))
     return case
 
 

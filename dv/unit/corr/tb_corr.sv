@@ -285,7 +285,8 @@ module tb_corr;
     string line, key;
     int ch, vis, sec, word, a, b, c;
     longint la, lb;
-    logic [`CPG_CMD_W-1:0] wide;
+    // wide enough for a command or a dump
+    logic [((`CPG_DUMP_W > `CPG_CMD_W) ? `CPG_DUMP_W : `CPG_CMD_W)-1:0] wide;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $error("cannot open case file %s", path);
@@ -343,7 +344,7 @@ module tb_corr;
           mbox_entry_t e;
           void'($sscanf(line, "mbox %d %d %h", ch, vis, wide));
           e.vis  = vis;
-          e.word = wide;
+          e.word = wide[`CPG_CMD_W-1:0];
           mbox_q[ch].push_back(e);
         end
         "ctab": begin

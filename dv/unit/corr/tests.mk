@@ -117,6 +117,20 @@ corr_l5_random_5_TOP := tb_corr_l5
 corr_l5_random_5_ARGS := +case=$(abspath dv/tests/cases/corr_l5_random_5.case)
 corr_l5_random_5_SEED := 17
 
+# Offset part of the dumps: F_o growing, corrections and a START on epoch samples
+
+TESTS += corr_offset
+corr_offset_FILES := dv/unit/corr/files.f
+corr_offset_TOP := tb_corr
+corr_offset_ARGS := +case=$(abspath dv/tests/cases/corr_offset.case)
+corr_offset_SEED := 38
+
+TESTS += corr_l5_offset
+corr_l5_offset_FILES := dv/unit/corr/files.f
+corr_l5_offset_TOP := tb_corr_l5
+corr_l5_offset_ARGS := +case=$(abspath dv/tests/cases/corr_l5_offset.case)
+corr_l5_offset_SEED := 39
+
 # Reset in mid traffic, then the case again
 TESTS += corr_reset_mid
 corr_reset_mid_FILES := dv/unit/corr/files.f
@@ -227,6 +241,18 @@ corr_model_correction_edges_l5_FILES := dv/unit/corr/files.f
 corr_model_correction_edges_l5_TOP := tb_corr_l5
 corr_model_correction_edges_l5_ARGS := +model_case=correction_edges_l5 +root=$(abspath .)
 corr_model_correction_edges_l5_SEED := 37
+
+TESTS += corr_model_offset_epoch_corrections
+corr_model_offset_epoch_corrections_FILES := dv/unit/corr/files.f
+corr_model_offset_epoch_corrections_TOP := tb_corr
+corr_model_offset_epoch_corrections_ARGS := +model_case=offset_epoch_corrections +root=$(abspath .)
+corr_model_offset_epoch_corrections_SEED := 40
+
+TESTS += corr_model_offset_epoch_corrections_l5
+corr_model_offset_epoch_corrections_l5_FILES := dv/unit/corr/files.f
+corr_model_offset_epoch_corrections_l5_TOP := tb_corr_l5
+corr_model_offset_epoch_corrections_l5_ARGS := +model_case=offset_epoch_corrections_l5 +root=$(abspath .)
+corr_model_offset_epoch_corrections_l5_SEED := 41
 
 TESTS += corr_l5_overrun
 corr_l5_overrun_FILES := dv/unit/corr/files.f
