@@ -309,7 +309,15 @@ module cpg_corr_lane_dp_chk (
     input [       `CPG_PERIOD_W-1:0] pend_period_reg,
     input                            flag_partial_reg,
     input                            done,
-    input                            dump_valid
+    input                            dump_valid,
+    input [    `CPG_CORR_TURN_W-1:0] epoch_count,
+    input                            epoch_wraps,
+    input [         `CPG_FREQ_W-1:0] load_freq_o,
+    input [         `CPG_FREQ_W-1:0] load_rate_o,
+    input [    `CPG_CODE_CORR_W-1:0] load_code_dll,
+    input [         `CPG_FREQ_W-1:0] pend_freq_o_reg,
+    input [         `CPG_FREQ_W-1:0] pend_rate_o_reg,
+    input [    `CPG_CODE_CORR_W-1:0] pend_code_dll_reg
 );
 
   localparam NCH = `CPG_MAX_CH;
@@ -427,6 +435,59 @@ module cpg_corr_lane_dp_chk (
   no_dump_after_break :
   assert property (@(posedge clk) disable iff (!rst_n) broken |-> !dump_valid)
   else $error("channel %0d dump sent after a time break", channel);
+
+  // Offset part: F_o at the epoch sample in closed form from the turn's block start,
+  // or the block start itself for an epoch on its first sample, kept across turns
+  logic [`CPG_FREQ_W-1:0] turn_freq_o;
+  logic [`CPG_FREQ_W-1:0] turn_rate_o;
+  logic [`CPG_CODE_CORR_W-1:0] turn_code_dll;
+  logic [`CPG_FREQ_W-1:0] want_freq_o[NCH];
+  logic [`CPG_FREQ_W-1:0] want_rate_o[NCH];
+  logic [`CPG_CODE_CORR_W-1:0] want_code_dll[NCH];
+  bit want_at_start[NCH];
+  bit want_known[NCH];
+
+  always @(posedge clk) begin
+    if (load) begin
+      turn_freq_o   <= load_freq_o;
+      turn_rate_o   <= load_rate_o;
+      turn_code_dll <= load_code_dll;
+    end
+    if (!rst_n) begin
+      for (int ch = 0; ch < NCH; ch++) want_known[ch] <= 1'b0;
+    end else if (loaded && skip_first) begin
+      want_known[channel] <= 1'b0;
+    end else if (code_epoch && gen_enable) begin
+      want_known[channel]    <= 1'b1;
+      want_at_start[channel] <= epoch_wraps;
+      want_freq_o[channel] <= turn_freq_o + `CPG_FREQ_W'(epoch_count[9:0] + 11'd1) *
+          `CPG_FREQ_W'($signed(turn_rate_o) >>> `CPG_RATE_SHIFT);
+      want_rate_o[channel]   <= turn_rate_o;
+      want_code_dll[channel] <= turn_code_dll;
+    end
+  end
+
+  wire [`CPG_FREQ_W-1:0] closed_freq_o = want_at_start[channel] ? turn_freq_o : want_freq_o[channel];
+  wire [`CPG_FREQ_W-1:0] closed_rate_o = want_at_start[channel] ? turn_rate_o : want_rate_o[channel];
+  wire [`CPG_CODE_CORR_W-1:0] closed_code_dll = want_at_start[channel] ? turn_code_dll :
+      want_code_dll[channel];
+
+  offset_closed_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close9 && want_known[channel] |-> pend_freq_o_reg == closed_freq_o &&
+          pend_rate_o_reg == closed_rate_o && pend_code_dll_reg == closed_code_dll)
+  else
+    $error(
+        "channel %0d dump at %0d has offset part %h %h %h, the closed form gives %h %h %h",
+        channel,
+        pend_index_reg,
+        pend_freq_o_reg,
+        pend_rate_o_reg,
+        pend_code_dll_reg,
+        closed_freq_o,
+        closed_rate_o,
+        closed_code_dll
+    );
 
 endmodule
 
