@@ -32,7 +32,10 @@
 `define CPG_CTXA_CORR_SEEN 360
 
 // running context (written at the end of every turn)
-`define CPG_CTXB_W 1542
+// A dump left open at the end of a turn closes within the first LAG + 1 samples of
+// the next, so its turn count is kept in five bits and the context fills exactly
+// six RAM columns of 256 bits.
+`define CPG_CTXB_W 1536
 `define CPG_CTXB_PHASE 95:0
 `define CPG_CTXB_CODE_FRAC 135:96
 `define CPG_CTXB_CODE_CHIP 149:136
@@ -48,18 +51,19 @@
 `define CPG_CTXB_KHIST 1267:1082
 `define CPG_CTXB_KHIST_LSB 1082
 `define CPG_CTXB_PEND_VALID 1268
-`define CPG_CTXB_PEND_TURN 1279:1269
-`define CPG_CTXB_PEND_INDEX 1343:1280
-`define CPG_CTXB_PEND_PERIOD 1375:1344
-`define CPG_CTXB_PEND_SEC 1376
-`define CPG_CTXB_FLAG_INVALID 1377
-`define CPG_CTXB_FLAG_OVERRUN 1378
-`define CPG_CTXB_FLAG_LATE_CORR 1379
-`define CPG_CTXB_FLAG_SEG_LATE 1380
-`define CPG_CTXB_FLAG_PARTIAL 1381
-`define CPG_CTXB_PEND_FREQ_O 1445:1382
-`define CPG_CTXB_PEND_RATE_O 1509:1446
-`define CPG_CTXB_PEND_CODE_DLL 1541:1510
+`define CPG_CTXB_PEND_TURN_W 5
+`define CPG_CTXB_PEND_TURN 1273:1269
+`define CPG_CTXB_PEND_INDEX 1337:1274
+`define CPG_CTXB_PEND_PERIOD 1369:1338
+`define CPG_CTXB_PEND_SEC 1370
+`define CPG_CTXB_FLAG_INVALID 1371
+`define CPG_CTXB_FLAG_OVERRUN 1372
+`define CPG_CTXB_FLAG_LATE_CORR 1373
+`define CPG_CTXB_FLAG_SEG_LATE 1374
+`define CPG_CTXB_FLAG_PARTIAL 1375
+`define CPG_CTXB_PEND_FREQ_O 1439:1376
+`define CPG_CTXB_PEND_RATE_O 1503:1440
+`define CPG_CTXB_PEND_CODE_DLL 1535:1504
 
 // plan kinds
 `define CPG_PLAN_SKIP 2'd0

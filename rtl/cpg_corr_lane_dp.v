@@ -446,7 +446,7 @@ module cpg_corr_lane_dp #(
   always @(posedge clk) begin
     if (load) begin
       pend_valid_reg  <= load_ctx[`CPG_CTXB_PEND_VALID];
-      pend_turn_reg   <= load_ctx[`CPG_CTXB_PEND_TURN];
+      pend_turn_reg   <= {{(TW - `CPG_CTXB_PEND_TURN_W) {1'b0}}, load_ctx[`CPG_CTXB_PEND_TURN]};
       pend_index_reg  <= load_ctx[`CPG_CTXB_PEND_INDEX];
       pend_period_reg <= load_ctx[`CPG_CTXB_PEND_PERIOD];
       pend_sec_reg    <= load_ctx[`CPG_CTXB_PEND_SEC];
@@ -695,6 +695,10 @@ module cpg_corr_lane_dp #(
   end
 
   reg [`CPG_CTXB_W-1:0] save_bits;
+  // an open dump closes early in the next turn, so its count fits the saved field
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TW-1:0] pend_turn_left = pend_turn_reg - `CPG_BLOCK_LEN;
+  /* verilator lint_on UNUSEDSIGNAL */
   integer i;
 
   always @(*) begin
@@ -713,7 +717,7 @@ module cpg_corr_lane_dp #(
       save_bits[`CPG_CTXB_KHIST_LSB+i*KW+:KW] = khist_reg[i];
     end
     save_bits[`CPG_CTXB_PEND_VALID]     = pend_valid_reg;
-    save_bits[`CPG_CTXB_PEND_TURN]      = pend_turn_reg - `CPG_BLOCK_LEN;
+    save_bits[`CPG_CTXB_PEND_TURN]      = pend_turn_left[`CPG_CTXB_PEND_TURN_W-1:0];
     save_bits[`CPG_CTXB_PEND_INDEX]     = pend_index_reg;
     save_bits[`CPG_CTXB_PEND_PERIOD]    = pend_period_reg;
     save_bits[`CPG_CTXB_PEND_SEC]       = pend_sec_reg;

@@ -133,7 +133,7 @@ module cpg_corr_dump_fv #(
       saved_period_reg      <= save_ctx[`CPG_CTXB_CODE_PERIOD];
       saved_sec_reg         <= save_ctx[`CPG_CTXB_SEC_INDEX];
       saved_pend_valid_reg  <= save_ctx[`CPG_CTXB_PEND_VALID];
-      saved_pend_turn_reg   <= save_ctx[`CPG_CTXB_PEND_TURN];
+      saved_pend_turn_reg   <= {{(`CPG_CORR_TURN_W - `CPG_CTXB_PEND_TURN_W) {1'b0}}, save_ctx[`CPG_CTXB_PEND_TURN]};
       saved_pend_index_reg  <= save_ctx[`CPG_CTXB_PEND_INDEX];
       saved_pend_period_reg <= save_ctx[`CPG_CTXB_PEND_PERIOD];
       saved_partial_reg     <= save_ctx[`CPG_CTXB_FLAG_PARTIAL];
@@ -148,7 +148,7 @@ module cpg_corr_dump_fv #(
       load_ctx[`CPG_CTXB_CODE_PERIOD]  = saved_period_reg;
       load_ctx[`CPG_CTXB_SEC_INDEX]    = saved_sec_reg;
       load_ctx[`CPG_CTXB_PEND_VALID]   = saved_pend_valid_reg;
-      load_ctx[`CPG_CTXB_PEND_TURN]    = saved_pend_turn_reg;
+      load_ctx[`CPG_CTXB_PEND_TURN]    = saved_pend_turn_reg[`CPG_CTXB_PEND_TURN_W-1:0];
       load_ctx[`CPG_CTXB_PEND_INDEX]   = saved_pend_index_reg;
       load_ctx[`CPG_CTXB_PEND_PERIOD]  = saved_pend_period_reg;
       load_ctx[`CPG_CTXB_FLAG_PARTIAL] = saved_partial_reg;
