@@ -216,6 +216,10 @@ def check_lane_case(name):
     errors = []
     if [(dump.index, dump.period, dump.sums) for dump in dumps] != expected:
         errors.append("dumps differ")
+    for dump in dumps:
+        state, _ = reference["states"][dump.index - case.first_sample]
+        if (dump.freq_o, dump.rate_o, dump.code_dll) != (state.freq_o, state.rate_o, state.code_dll):
+            errors.append(f"offset part of the dump at {dump.index} differs")
     for snap in snaps:
         offset = snap.index - case.first_sample
         state, g_rate = reference["states"][offset]
