@@ -390,6 +390,23 @@ block start of the case's channel, after the block's correction and segment
 switch, and the prediction context the lane writes back for the next block.
 The model's README describes them and their files.
 
+Every dump is compared in full, so its offset part (``F_o``, ``R_o`` and
+``G_dll`` at the epoch sample) is checked bit for bit in every lane test. In
+``corr_model_offset_epoch_corrections`` and its L5 twin ``R_o`` is not 0 from
+the START, so ``F_o`` grows between epochs. A correction with ``dF``, ``dR`` and
+``dG`` is due at a block whose first sample is a code epoch, and on L1 a second
+one is due at the block after an epoch in the last 31 samples of a block, which
+the lane sends in that block's turn. The case writer's ``corr_offset`` and
+``corr_l5_offset`` run four channels of a lane with ``R_o`` not 0: a correction
+on an epoch at a block's first sample, epochs on a block's last sample and in
+its last 31 samples with a correction at the next block, and a START at a block
+whose first sample is an epoch of the old run, whose dump is dropped. The
+writer checks that each of these epochs is where it was placed. The bound
+checker of the lane datapath (``offset_closed_form``) asserts at every close
+that the offset part equals the closed form from the block start of the turn
+that reached the epoch, or that block start itself for an epoch on a block's
+first sample.
+
 Handover engine and NCO jump
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

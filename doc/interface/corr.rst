@@ -163,8 +163,59 @@ happens per channel and block.
 Dumps
 -----
 
-A dump has the format ``CPG_DUMP_*``. PERIOD is the count of the code period that
-ended and EPOCH_INDEX its epoch sample m, BLOCK is m >> 10. The flags are:
+A dump has the format ``CPG_DUMP_*``, 752 bits. PERIOD is the count of the code
+period that ended and EPOCH_INDEX its epoch sample m, BLOCK is m >> 10.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Content
+   * - 431:0
+     - ``ACC``
+     - the six complex sums, tap t with I in bits 72t+35:72t and Q in bits
+       72t+71:72t+36, after the secondary chip
+   * - 437:432
+     - ``CHANNEL``
+     - channel
+   * - 445:438
+     - ``RUN``
+     - run number
+   * - 477:446
+     - ``PERIOD``
+     - count of the period that ended
+   * - 541:478
+     - ``EPOCH_INDEX``
+     - epoch sample m
+   * - 573:542
+     - ``BLOCK``
+     - m >> 10
+   * - 591:574
+     - ``FLAGS``
+     - the flags below
+   * - 655:592
+     - ``FREQ_O``
+     - ``F_o`` at sample m
+   * - 719:656
+     - ``RATE_O``
+     - ``R_o`` at sample m
+   * - 751:720
+     - ``CODE_DLL``
+     - ``G_dll`` at sample m
+
+The offset part (``FREQ_O``, ``RATE_O``, ``CODE_DLL``) is the state of step 4 at
+the epoch sample m, the one a measurement snapshot at m would see. Between block
+starts ``F_o`` grows by ``R_o >>> 8`` every sample, so a dump whose epoch is 300
+samples into block k reports the ``F_o`` of block k's first sample plus 300 times
+``R_o >>> 8``. When m is the first sample of a block, the offset part includes
+the correction applied at that block. If a START is applied at that block
+instead, the old run's dump is dropped as described under Commands, and the new
+run has no epoch on its start sample. A dump whose epoch is in the last 31
+samples of block k is sent in the turn of block k + 1, after that block's
+correction, and still reports the state at m.
+
+The flags are:
 
 .. list-table::
    :header-rows: 1
