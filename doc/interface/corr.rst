@@ -376,6 +376,13 @@ corrections and segments, an invalid block, an overrun from a stalled dump FIFO,
 a time break, a reset in mid traffic, both L5 lanes, random commands,
 corrections and segments on six channels, and every channel of a lane at the
 nominal sample rate, once more with single-cycle lookups for the overhead bound.
+Every dump is compared with its offset part. The offset cases run with ``R_o``
+not 0, so ``F_o`` moves between epochs, and put a correction on a block whose
+first sample is a code epoch, epochs in the last 31 samples of a block with a
+correction at the next block, and a START at a block whose first sample is an
+epoch of the old run, on both bands.
 The bound checker counts the samples of every dump and asserts that they are
-exactly the samples of its code period, and that a correction answered due, of
-the channel's run and not yet applied, is applied before a second block ends.
+exactly the samples of its code period, that its offset part equals the closed
+form from the block start of the turn that reached the epoch, and that a
+correction answered due, of the channel's run and not yet applied, is applied
+before a second block ends.
