@@ -310,6 +310,7 @@ module cpg_corr_lane_dp_chk (
     input                            flag_partial_reg,
     input                            done,
     input                            dump_valid,
+    input [         `CPG_DUMP_W-1:0] dump_data,
     input [    `CPG_CORR_TURN_W-1:0] epoch_count,
     input                            epoch_wraps,
     input [         `CPG_FREQ_W-1:0] load_freq_o,
@@ -488,6 +489,26 @@ module cpg_corr_lane_dp_chk (
         closed_rate_o,
         closed_code_dll
     );
+
+  // the dump leaves with the offset part its close saw
+  logic [`CPG_FREQ_W-1:0] closed_freq_o_reg;
+  logic [`CPG_FREQ_W-1:0] closed_rate_o_reg;
+  logic [`CPG_CODE_CORR_W-1:0] closed_code_dll_reg;
+
+  always @(posedge clk) begin
+    if (close9) begin
+      closed_freq_o_reg   <= pend_freq_o_reg;
+      closed_rate_o_reg   <= pend_rate_o_reg;
+      closed_code_dll_reg <= pend_code_dll_reg;
+    end
+  end
+
+  offset_sent_as_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_valid |-> dump_data[`CPG_DUMP_FREQ_O] == closed_freq_o_reg &&
+          dump_data[`CPG_DUMP_RATE_O] == closed_rate_o_reg &&
+          dump_data[`CPG_DUMP_CODE_DLL] == closed_code_dll_reg)
+  else $error("channel %0d dump left with an offset part other than at its close", channel);
 
 endmodule
 
