@@ -80,6 +80,7 @@ cpg_meas_snap.v
 cpg_meas_writer.v
 cpg_pred.v
 cpg_pred_fetch.v
+cpg_pred_flush.v
 cpg_pred_lookup.v
 cpg_ram_1r1w.v
 cpg_ram_sp.v

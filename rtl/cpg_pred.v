@@ -3,10 +3,11 @@
 // Every target has a queue of its next four segments in one two-port RAM, with
 // its head and level in flops. The fetch engine fills the queues from the
 // targets' prediction rings and the lookup port serves the heads to the lanes
-// and search slots, which pop a head once they have applied it. When pops from
-// any number of clients, a commit and a flush meet on one target in one cycle,
-// the flush wins, and otherwise the pops leave from the head while the commit
-// adds at the tail.
+// and search slots, which pop a head once they have applied it. A flush from
+// channel control trims one queue back to the segments that switch before its
+// block. When pops, a commit and a flush meet on one target in one cycle, the
+// flush goes first, then the pops leave from the head while the commit adds at
+// the tail.
 `include "cpg_defs.vh"
 `include "cpg_pred_defs.vh"
 
@@ -28,6 +29,17 @@ module cpg_pred #(
 
     input                        time_break,
     input [`CPG_MAX_TARGETS-1:0] target_enable,
+
+    // flush from channel control and ring moves
+    input                      flush_valid,
+    input  [`CPG_TARGET_W-1:0] flush_target,
+    input  [ `CPG_BLOCK_W-1:0] flush_block,
+    output                     flush_done,
+    output                     skip_req_valid,
+    input                      skip_req_ready,
+    output [  `CPG_RING_W-1:0] skip_req_ring,
+    input                      tail_wake_valid,
+    input  [`CPG_TARGET_W-1:0] tail_wake_target,
 
     // DMA read client
     output                       rd_req_valid,
@@ -83,61 +95,98 @@ module cpg_pred #(
 
   // Targets beyond the build carry zeros, and accesses are word aligned
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`CPG_MAX_TARGETS-1:0] unused_enable = target_enable;
-  wire [                 1:0] unused_byte_lane = reg_req_addr[1:0];
-  wire [           DW-TW-1:0] unused_wdata = reg_req_wdata[DW-1:TW];
+  wire [     `CPG_MAX_TARGETS-1:0] unused_enable = target_enable;
+  wire [                      1:0] unused_byte_lane = reg_req_addr[1:0];
+  wire [                DW-TW-1:0] unused_wdata = reg_req_wdata[DW-1:TW];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [              NT-1:0] enable = target_enable[NT-1:0];
-  wire [              NT-1:0] flush = ~enable | {NT{time_break}};
-  wire [           NT*CW-1:0] queue_count;
-  wire [           NT*QL-1:0] queue_head;
+  wire [                   NT-1:0] enable = target_enable[NT-1:0];
+  wire [                   NT-1:0] empty = ~enable | {NT{time_break}};
+  wire [                NT*CW-1:0] queue_count;
+  wire [                NT*QL-1:0] queue_head;
 
   // fetch engine
-  wire                        ram_wr_en;
+  wire                             ram_wr_en;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [              AW-1:0] ram_wr_addr;
+  wire [                   AW-1:0] ram_wr_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [      `CPG_SEG_W-1:0] ram_wr_data;
-  wire                        commit_valid;
-  wire [              TW-1:0] commit_target;
-  wire [              CW-1:0] commit_count;
-  wire                        fetch_busy;
-  wire [              TW-1:0] fetch_target;
-  wire [              NT-1:0] resting;
-  wire                        fetch_pulse;
-  wire                        error_pulse;
+  wire [           `CPG_SEG_W-1:0] ram_wr_data;
+  wire                             commit_valid;
+  wire [                   TW-1:0] commit_target;
+  wire [                   CW-1:0] commit_count;
+  wire [                   NT-1:0] in_flight;
+  wire [                   NT-1:0] resting;
+  wire [                   TW-1:0] request_target;
+  wire                             trim_valid;
+  wire [                   TW-1:0] trim_target;
+  wire [`CPG_PRED_QUEUE_DEPTH-1:0] trim_after;
+  wire                             hold;
+  wire [                   TW-1:0] hold_target;
+  wire                             fetch_pulse;
+  wire                             error_pulse;
 
   cpg_pred_fetch #(
       .NT(NT)
   ) u_fetch (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_break   (time_break),
-      .target_enable(enable),
-      .queue_count  (queue_count),
-      .queue_head   (queue_head),
-      .rd_req_valid (rd_req_valid),
-      .rd_req_ready (rd_req_ready),
-      .rd_req_ring  (rd_req_ring),
-      .rd_req_count (rd_req_count),
-      .rd_data_valid(rd_data_valid),
-      .rd_data      (rd_data),
-      .rd_data_last (rd_data_last),
-      .rd_done_valid(rd_done_valid),
-      .rd_done_count(rd_done_count),
-      .rd_done_error(rd_done_error),
-      .ram_wr_en    (ram_wr_en),
-      .ram_wr_addr  (ram_wr_addr),
-      .ram_wr_data  (ram_wr_data),
-      .commit_valid (commit_valid),
-      .commit_target(commit_target),
-      .commit_count (commit_count),
-      .busy         (fetch_busy),
-      .busy_target  (fetch_target),
-      .resting      (resting),
-      .fetch_pulse  (fetch_pulse),
-      .error_pulse  (error_pulse)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .time_break       (time_break),
+      .target_enable    (enable),
+      .queue_count      (queue_count),
+      .queue_head       (queue_head),
+      .flush_valid      (flush_valid),
+      .flush_target     (flush_target),
+      .flush_hold       (hold),
+      .flush_hold_target(hold_target),
+      .tail_wake_valid  (tail_wake_valid),
+      .tail_wake_target (tail_wake_target),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_ready     (rd_req_ready),
+      .rd_req_ring      (rd_req_ring),
+      .rd_req_count     (rd_req_count),
+      .rd_data_valid    (rd_data_valid),
+      .rd_data          (rd_data),
+      .rd_data_last     (rd_data_last),
+      .rd_done_valid    (rd_done_valid),
+      .rd_done_count    (rd_done_count),
+      .rd_done_error    (rd_done_error),
+      .ram_wr_en        (ram_wr_en),
+      .ram_wr_addr      (ram_wr_addr),
+      .ram_wr_data      (ram_wr_data),
+      .commit_valid     (commit_valid),
+      .commit_target    (commit_target),
+      .commit_count     (commit_count),
+      .in_flight        (in_flight),
+      .resting          (resting),
+      .request_target   (request_target),
+      .fetch_pulse      (fetch_pulse),
+      .error_pulse      (error_pulse)
+  );
+
+  cpg_pred_flush #(
+      .NT   (NT),
+      .L5_EN(L5_EN)
+  ) u_flush (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_break    (time_break),
+      .flush_valid   (flush_valid),
+      .flush_target  (flush_target),
+      .flush_block   (flush_block),
+      .flush_done    (flush_done),
+      .skip_req_valid(skip_req_valid),
+      .skip_req_ready(skip_req_ready),
+      .skip_req_ring (skip_req_ring),
+      .ram_wr_en     (ram_wr_en),
+      .ram_wr_addr   (ram_wr_addr),
+      .ram_wr_start  (ram_wr_data[63:0]),
+      .request_valid (rd_req_valid),
+      .request_target(request_target),
+      .trim_valid    (trim_valid),
+      .trim_target   (trim_target),
+      .trim_after    (trim_after),
+      .hold          (hold),
+      .hold_target   (hold_target)
   );
 
   // queue heads and levels
@@ -160,16 +209,34 @@ module cpg_pred #(
         end
       end
 
-      wire [CW-1:0] taken = (pops > count_reg) ? count_reg : pops;
-      wire [CW-1:0] added = (commit_valid && (commit_target == THIS_TARGET)) ? commit_count :
-          {CW{1'b0}};
+      // trim: keep the segments ahead of the first one at or after the block
+      reg     [CW-1:0] kept;
+      reg     [QL-1:0] slot;
+      integer          i;
+
+      always @(*) begin
+        kept = count_reg;
+        for (i = `CPG_PRED_QUEUE_DEPTH - 1; i >= 0; i = i - 1) begin
+          slot = head_reg + i[QL-1:0];
+          if ((i[CW-1:0] < count_reg) && trim_after[slot]) begin
+            kept = i[CW-1:0];
+          end
+        end
+      end
+
+      wire trim_here = trim_valid && (trim_target == THIS_TARGET);
+      wire [CW-1:0] remaining = trim_here ? kept : count_reg;
+      wire [CW-1:0] taken = (pops > remaining) ? remaining : pops;
+      wire          commit_here = commit_valid && (commit_target == THIS_TARGET) &&
+          !(flush_valid && (flush_target == THIS_TARGET));
+      wire [CW-1:0] added = commit_here ? commit_count : {CW{1'b0}};
 
       always @(posedge clk) begin
-        if (!rst_n || flush[t]) begin
+        if (!rst_n || empty[t]) begin
           count_reg <= {CW{1'b0}};
           head_reg  <= {QL{1'b0}};
         end else begin
-          count_reg <= count_reg - taken + added;
+          count_reg <= remaining - taken + added;
           head_reg  <= head_reg + taken[QL-1:0];
         end
       end
@@ -231,22 +298,23 @@ module cpg_pred #(
   wire    [         DW-1:0] level_word;
   reg     [         CW-1:0] level_count;
   reg                       level_resting;
+  reg                       level_fetch;
   integer                   j;
 
   always @(*) begin
     level_count   = {CW{1'b0}};
     level_resting = 1'b0;
+    level_fetch   = 1'b0;
     for (j = 0; j < NT; j = j + 1) begin
       if (level_target_reg == j[TW-1:0]) begin
         level_count   = queue_count[j*CW+:CW];
         level_resting = resting[j];
+        level_fetch   = in_flight[j];
       end
     end
   end
 
-  assign level_word = {
-    22'd0, level_resting, fetch_busy && (fetch_target == level_target_reg), 5'd0, level_count
-  };
+  assign level_word = {22'd0, level_resting, level_fetch, 5'd0, level_count};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -265,8 +333,8 @@ module cpg_pred #(
       // The entries that join are counted a cycle later, so the time break
       // port reaches only a register and not the counter's adder
       entry_add_reg <= (commit_valid && !pick_bit(
-          flush, commit_target
-      )) ? commit_count : {CW{1'b0}};
+          empty, commit_target
+      ) && !(flush_valid && (flush_target == commit_target))) ? commit_count : {CW{1'b0}};
       entry_count_reg <= entry_count_reg + {{(DW - CW) {1'b0}}, entry_add_reg};
       if (error_pulse) begin
         error_count_reg <= error_count_reg + 1'b1;

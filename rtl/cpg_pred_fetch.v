@@ -1,11 +1,13 @@
 // Segment fetch engine.
 //
 // We pick enabled targets with room in their queue round-robin and ask the DMA
-// reader for as many entries as fit, one request at a time. Entries are written
-// behind the queue's committed entries as they arrive and only become visible
-// when the request ends without an error. A target that was disabled, or a time
-// break, during the request drops it, and a target whose ring came back short
-// rests until the retry timer runs out, so empty rings don't hog the reader.
+// reader for as many entries as fit. Up to four requests, each for a different
+// target, are in flight at once. The reader answers them in order, so they wait
+// in a short list and the oldest one takes the beats and the done. Entries are
+// written behind the queue's entries as they arrive and join the queue only when
+// the request ends without an error. A request is dropped when its target is
+// disabled or flushed, or on a time break, and a target whose ring came back
+// short rests until the retry tick or a write of the ring's TAIL.
 `include "cpg_defs.vh"
 `include "cpg_pred_defs.vh"
 
@@ -19,6 +21,14 @@ module cpg_pred_fetch #(
     input [                     NT-1:0] target_enable,
     input [   NT*`CPG_PRED_COUNT_W-1:0] queue_count,
     input [NT*`CPG_PRED_QUEUE_LOG2-1:0] queue_head,
+
+    // flush and TAIL wake
+    input                     flush_valid,
+    input [`CPG_TARGET_W-1:0] flush_target,
+    input                     flush_hold,
+    input [`CPG_TARGET_W-1:0] flush_hold_target,
+    input                     tail_wake_valid,
+    input [`CPG_TARGET_W-1:0] tail_wake_target,
 
     // DMA read client
     output                       rd_req_valid,
@@ -41,9 +51,9 @@ module cpg_pred_fetch #(
     output reg [                 `CPG_PRED_COUNT_W-1:0] commit_count,
 
     // status
-    output                         busy,
-    output     [`CPG_TARGET_W-1:0] busy_target,
+    output     [           NT-1:0] in_flight,
     output     [           NT-1:0] resting,
+    output     [`CPG_TARGET_W-1:0] request_target,
     output                         fetch_pulse,
     output reg                     error_pulse
 );
@@ -52,9 +62,10 @@ module cpg_pred_fetch #(
   localparam QL = `CPG_PRED_QUEUE_LOG2;
   localparam CW = `CPG_PRED_COUNT_W;
   localparam [CW-1:0] DEPTH = `CPG_PRED_QUEUE_DEPTH;
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_REQUEST = 2'd1;
-  localparam [1:0] STATE_DATA = 2'd2;
+  localparam LIST = `CPG_PRED_INFLIGHT;
+  localparam LL = $clog2(LIST);
+  localparam LCW = LL + 1;
+  localparam [LCW-1:0] LIST_FULL = LIST;
 
   // one bit of a per-target vector
   function pick_bit;
@@ -71,19 +82,34 @@ module cpg_pred_fetch #(
     end
   endfunction
 
-  reg     [                     1:0] state_reg;
-  reg     [                  TW-1:0] target_reg;
-  reg     [                  CW-1:0] room_reg;
-  reg     [                  QL-1:0] slot_reg;
-  reg                                dropped_reg;
-  reg                                odd_beat_reg;
-  reg     [     `CPG_AXI_DATA_W-1:0] first_beat_reg;
-  reg     [                  NT-1:0] resting_reg;
-  reg     [`CPG_PRED_RETRY_LOG2-1:0] retry_reg;
+  // one-hot of a target
+  function [NT-1:0] decode;
+    input [TW-1:0] index;
+    integer k;
+    begin
+      for (k = 0; k < NT; k = k + 1) begin
+        decode[k] = (index == k[TW-1:0]);
+      end
+    end
+  endfunction
+
+  // a request of this target must lose its entries this cycle
+  function killed;
+    input [TW-1:0] target;
+    input [NT-1:0] enable;
+    input brk;
+    input flush;
+    input [TW-1:0] flushed;
+    begin
+      killed = !pick_bit(enable, target) || brk || (flush && (flushed == target));
+    end
+  endfunction
+
+  integer t;
+  integer k;
 
   // candidates
-  reg     [                  NT-1:0] has_room;
-  integer                            t;
+  reg [NT-1:0] has_room;
 
   always @(*) begin
     for (t = 0; t < NT; t = t + 1) begin
@@ -92,20 +118,31 @@ module cpg_pred_fetch #(
   end
 
   // The choice is made on the enables of the cycle before and offered for one
-  // cycle. The offer is taken only if its target is still enabled and no time
-  // break is high, so those ports reach no round-robin logic. Its queue can
-  // only have gained room since, and the room is read again as it is taken.
-  // No choice is made while a commit is being added, as its level is not yet
-  // counted and the target could be asked for more than it has room for.
-  reg  [NT-1:0] enable_reg;
-  reg           offer_reg;
-  reg  [TW-1:0] offer_target_reg;
-  wire [NT-1:0] eligible = enable_reg & has_room & ~resting_reg;
+  // cycle. The offer is taken only if its target is still enabled, not being
+  // flushed and no time break is high, so those ports reach no round-robin
+  // logic. Its queue can only have gained room since, and the room is read again
+  // as it is taken. A target with a request in flight is not a candidate, which
+  // also covers the cycle in which its entries are added and not yet counted.
+  reg [NT-1:0] enable_reg;
+  reg offer_reg;
+  reg [TW-1:0] offer_target_reg;
+  reg [NT-1:0] resting_reg;
+  reg [NT-1:0] in_flight_reg;
+  reg issue_valid_reg;
+  reg [LCW-1:0] list_count_reg;
+
+  wire [NT-1:0] held = flush_hold ? decode(flush_hold_target) : {NT{1'b0}};
+  wire [NT-1:0] eligible = enable_reg & has_room & ~resting_reg & ~in_flight_reg & ~held;
+  wire pick_enable = !offer_reg && !issue_valid_reg && (list_count_reg != LIST_FULL);
   wire [NT-1:0] grant;
-  reg  [TW-1:0] grant_target;
-  reg  [CW-1:0] offer_count;
-  reg  [QL-1:0] offer_head;
-  wire          take_offer = offer_reg && pick_bit(target_enable, offer_target_reg) && !time_break;
+  reg [TW-1:0] grant_target;
+  reg [CW-1:0] offer_count;
+  reg [QL-1:0] offer_head;
+
+  wire offer_held = flush_hold && (flush_hold_target == offer_target_reg);
+  wire take_offer = offer_reg && !offer_held && !killed(
+      offer_target_reg, target_enable, time_break, flush_valid, flush_target
+  );
 
   cpg_gen_arbiter #(
       .N(NT)
@@ -113,7 +150,7 @@ module cpg_pred_fetch #(
       .clk    (clk),
       .rst_n  (rst_n),
       .request(eligible),
-      .enable ((state_reg == STATE_IDLE) && !commit_valid && !offer_reg),
+      .enable (pick_enable),
       .grant  (grant)
   );
 
@@ -144,106 +181,195 @@ module cpg_pred_fetch #(
     end
   end
 
-  wire target_live = pick_bit(target_enable, target_reg) && !time_break;
-  wire [`CPG_RD_COUNT_W-1:0] room_wide = {{(`CPG_RD_COUNT_W - CW) {1'b0}}, room_reg};
+  // request waiting for the reader
+  reg [TW-1:0] issue_target_reg;
+  reg [CW-1:0] issue_room_reg;
+  reg [QL-1:0] issue_slot_reg;
+  reg issue_dropped_reg;
+  reg issue_woken_reg;
+
+  wire issue_taken = issue_valid_reg && rd_req_ready;
+  wire issue_killed = killed(
+      issue_target_reg, target_enable, time_break, flush_valid, flush_target
+  );
+  wire          issue_wake = (tail_wake_valid && (tail_wake_target == issue_target_reg)) ||
+      (flush_valid && (flush_target == issue_target_reg));
+
+  // Requests taken by the reader, oldest at the head. A flag marks a request
+  // dropped, and another one a request whose target was woken or flushed since
+  // it was made, as its short answer no longer says the ring is empty.
+  reg [LIST*TW-1:0] list_target_reg;
+  reg [LIST*CW-1:0] list_room_reg;
+  reg [LIST*QL-1:0] list_slot_reg;
+  reg [LIST-1:0] list_dropped_reg;
+  reg [LIST-1:0] list_woken_reg;
+  reg [LL-1:0] list_head_reg;
+
+  wire [LL-1:0] list_tail = list_head_reg + list_count_reg[LL-1:0];
+  wire [LL-1:0] list_next = list_head_reg + 1'b1;
+  wire [TW-1:0] head_target = list_target_reg[list_head_reg*TW+:TW];
+  wire [CW-1:0] head_room = list_room_reg[list_head_reg*CW+:CW];
+  reg [LIST-1:0] list_killed;
+  reg [LIST-1:0] list_wake;
+
+  always @(*) begin
+    for (k = 0; k < LIST; k = k + 1) begin
+      list_killed[k] =
+          killed(list_target_reg[k*TW+:TW], target_enable, time_break, flush_valid, flush_target);
+      list_wake[k] = (tail_wake_valid && (tail_wake_target == list_target_reg[k*TW+:TW])) ||
+          (flush_valid && (flush_target == list_target_reg[k*TW+:TW]));
+    end
+  end
+
+  // done of the oldest request
+  wire [`CPG_RD_COUNT_W-1:0] room_wide = {{(`CPG_RD_COUNT_W - CW) {1'b0}}, head_room};
   wire short_fetch = rd_done_error || (rd_done_count < room_wide);
-  wire [CW-1:0] done_entries = (rd_done_count > room_wide) ? room_reg : rd_done_count[CW-1:0];
+  wire [CW-1:0] done_entries = (rd_done_count > room_wide) ? head_room : rd_done_count[CW-1:0];
+  wire head_live = !list_dropped_reg[list_head_reg] && !list_killed[list_head_reg];
+  wire head_rests = short_fetch && !list_woken_reg[list_head_reg] && !list_wake[list_head_reg];
+
+  // The reader ends a request with its done after the last beat, so a beat in
+  // the cycle of a done belongs to the next request
+  reg odd_beat_reg;
+  reg [QL-1:0] pairs_reg;
+  reg [`CPG_AXI_DATA_W-1:0] first_beat_reg;
+  reg retire_reg;
+
+  wire [LL-1:0] beat_entry = rd_done_valid ? list_next : list_head_reg;
+  wire beat_second = rd_done_valid ? 1'b0 : odd_beat_reg;
+  wire [QL-1:0] beat_pairs = rd_done_valid ? {QL{1'b0}} : pairs_reg;
+  wire [TW-1:0] beat_target = list_target_reg[beat_entry*TW+:TW];
+  wire [QL-1:0] beat_slot = list_slot_reg[beat_entry*QL+:QL] + beat_pairs;
 
   // The entry count comes from rd_done_count, so the last-beat mark adds nothing
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_last = rd_data_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fetch_pulse = (state_reg == STATE_REQUEST) && rd_req_ready;
+  // retry tick, wakes and flushes
+  reg [`CPG_PRED_RETRY_LOG2-1:0] retry_reg;
+  wire retry_tick = (retry_reg == {`CPG_PRED_RETRY_LOG2{1'b1}});
+  wire [NT-1:0] woken = (tail_wake_valid ? decode(
+      tail_wake_target
+  ) : {NT{1'b0}}) | (flush_valid ? decode(
+      flush_target
+  ) : {NT{1'b0}});
+  wire [NT-1:0] rest_set = (rd_done_valid && head_rests) ? decode(head_target) : {NT{1'b0}};
+  wire [NT-1:0] set_in_flight = take_offer ? decode(offer_target_reg) : {NT{1'b0}};
+  wire [NT-1:0] clear_in_flight = retire_reg ? decode(commit_target) : {NT{1'b0}};
+
+  assign fetch_pulse = issue_taken;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg     <= STATE_IDLE;
-      target_reg    <= {TW{1'b0}};
-      room_reg      <= {CW{1'b0}};
-      slot_reg      <= {QL{1'b0}};
-      dropped_reg   <= 1'b0;
-      odd_beat_reg  <= 1'b0;
-      resting_reg   <= {NT{1'b0}};
-      retry_reg     <= {`CPG_PRED_RETRY_LOG2{1'b0}};
-      ram_wr_en     <= 1'b0;
-      commit_valid  <= 1'b0;
-      commit_target <= {TW{1'b0}};
-      commit_count  <= {CW{1'b0}};
-      error_pulse   <= 1'b0;
+      resting_reg       <= {NT{1'b0}};
+      in_flight_reg     <= {NT{1'b0}};
+      retry_reg         <= {`CPG_PRED_RETRY_LOG2{1'b0}};
+      issue_valid_reg   <= 1'b0;
+      issue_target_reg  <= {TW{1'b0}};
+      issue_room_reg    <= {CW{1'b0}};
+      issue_slot_reg    <= {QL{1'b0}};
+      issue_dropped_reg <= 1'b0;
+      issue_woken_reg   <= 1'b0;
+      list_target_reg   <= {(LIST * TW) {1'b0}};
+      list_room_reg     <= {(LIST * CW) {1'b0}};
+      list_slot_reg     <= {(LIST * QL) {1'b0}};
+      list_dropped_reg  <= {LIST{1'b0}};
+      list_woken_reg    <= {LIST{1'b0}};
+      list_head_reg     <= {LL{1'b0}};
+      list_count_reg    <= {LCW{1'b0}};
+      odd_beat_reg      <= 1'b0;
+      pairs_reg         <= {QL{1'b0}};
+      ram_wr_en         <= 1'b0;
+      retire_reg        <= 1'b0;
+      commit_valid      <= 1'b0;
+      commit_target     <= {TW{1'b0}};
+      commit_count      <= {CW{1'b0}};
+      error_pulse       <= 1'b0;
     end else begin
       ram_wr_en    <= 1'b0;
+      retire_reg   <= 1'b0;
       commit_valid <= 1'b0;
       error_pulse  <= 1'b0;
       retry_reg    <= retry_reg + 1'b1;
 
-      resting_reg <= resting_reg & target_enable &
-          {NT{retry_reg != {`CPG_PRED_RETRY_LOG2{1'b1}}}};
+      resting_reg <= (resting_reg & target_enable & {NT{!retry_tick}} & ~woken) | rest_set;
+      in_flight_reg <= (in_flight_reg & ~clear_in_flight) | set_in_flight;
 
-      case (state_reg)
-        STATE_IDLE: begin
-          if (take_offer) begin
-            state_reg    <= STATE_REQUEST;
-            target_reg   <= offer_target_reg;
-            room_reg     <= DEPTH - offer_count;
-            slot_reg     <= offer_head + offer_count[QL-1:0];
-            dropped_reg  <= 1'b0;
-            odd_beat_reg <= 1'b0;
-          end
+      // new request
+      if (take_offer) begin
+        issue_valid_reg   <= 1'b1;
+        issue_target_reg  <= offer_target_reg;
+        issue_room_reg    <= DEPTH - offer_count;
+        issue_slot_reg    <= offer_head + offer_count[QL-1:0];
+        issue_dropped_reg <= 1'b0;
+        issue_woken_reg   <= 1'b0;
+      end else begin
+        if (issue_taken) begin
+          issue_valid_reg <= 1'b0;
         end
-        STATE_REQUEST: begin
-          if (rd_req_ready) begin
-            state_reg <= STATE_DATA;
-          end
-        end
-        default: begin
-          if (rd_data_valid) begin
-            odd_beat_reg <= !odd_beat_reg;
-            if (odd_beat_reg) begin
-              slot_reg <= slot_reg + 1'b1;
-            end
-          end
-          if (rd_done_valid) begin
-            state_reg     <= STATE_IDLE;
-            commit_valid  <= !rd_done_error && !dropped_reg && target_live;
-            commit_target <= target_reg;
-            commit_count  <= done_entries;
-            error_pulse   <= rd_done_error;
-            for (t = 0; t < NT; t = t + 1) begin
-              if (short_fetch && (target_reg == t[TW-1:0])) begin
-                resting_reg[t] <= 1'b1;
-              end
-            end
-          end
-        end
-      endcase
-
-      if ((state_reg != STATE_IDLE) && !target_live) begin
-        dropped_reg <= 1'b1;
+        issue_dropped_reg <= issue_dropped_reg || issue_killed;
+        issue_woken_reg   <= issue_woken_reg || issue_wake;
       end
 
-      if ((state_reg == STATE_DATA) && rd_data_valid && odd_beat_reg) begin
-        ram_wr_en <= 1'b1;
+      // list of requests in flight
+      list_dropped_reg <= list_dropped_reg | list_killed;
+      list_woken_reg   <= list_woken_reg | list_wake;
+      for (k = 0; k < LIST; k = k + 1) begin
+        if (issue_taken && (list_tail == k[LL-1:0])) begin
+          list_target_reg[k*TW+:TW] <= issue_target_reg;
+          list_room_reg[k*CW+:CW]   <= issue_room_reg;
+          list_slot_reg[k*QL+:QL]   <= issue_slot_reg;
+          list_dropped_reg[k]       <= issue_dropped_reg || issue_killed;
+          list_woken_reg[k]         <= issue_woken_reg || issue_wake;
+        end
+      end
+      if (rd_done_valid) begin
+        list_head_reg <= list_next;
+      end
+      list_count_reg <= list_count_reg + {{LL{1'b0}}, issue_taken} - {{LL{1'b0}}, rd_done_valid};
+
+      // beats, two to a segment
+      if (rd_data_valid) begin
+        odd_beat_reg <= !beat_second;
+        if (beat_second) begin
+          pairs_reg <= beat_pairs + 1'b1;
+          ram_wr_en <= 1'b1;
+        end else begin
+          pairs_reg <= beat_pairs;
+        end
+      end else if (rd_done_valid) begin
+        odd_beat_reg <= 1'b0;
+        pairs_reg    <= {QL{1'b0}};
+      end
+
+      // done, and the commit a cycle later
+      if (rd_done_valid) begin
+        retire_reg    <= 1'b1;
+        commit_valid  <= !rd_done_error && head_live;
+        commit_target <= head_target;
+        commit_count  <= done_entries;
+        error_pulse   <= rd_done_error;
       end
     end
   end
 
   // beat pairing
   always @(posedge clk) begin
-    if ((state_reg == STATE_DATA) && rd_data_valid) begin
-      if (!odd_beat_reg) begin
+    if (rd_data_valid) begin
+      if (!beat_second) begin
         first_beat_reg <= rd_data;
       end
-      ram_wr_addr <= {target_reg, slot_reg};
+      ram_wr_addr <= {beat_target, beat_slot};
       ram_wr_data <= {rd_data, first_beat_reg};
     end
   end
 
-  assign rd_req_valid = (state_reg == STATE_REQUEST);
-  assign rd_req_ring  = `CPG_RING_PRED_BASE + {{(`CPG_RING_W - TW) {1'b0}}, target_reg};
-  assign rd_req_count = room_wide;
-  assign busy         = (state_reg != STATE_IDLE);
-  assign busy_target  = target_reg;
-  assign resting      = resting_reg;
+  assign rd_req_valid   = issue_valid_reg;
+  assign rd_req_ring    = `CPG_RING_PRED_BASE + {{(`CPG_RING_W - TW) {1'b0}}, issue_target_reg};
+  assign rd_req_count   = {{(`CPG_RD_COUNT_W - CW) {1'b0}}, issue_room_reg};
+  assign in_flight      = in_flight_reg;
+  assign resting        = resting_reg;
+  assign request_target = issue_target_reg;
 
 endmodule

@@ -1,5 +1,6 @@
 // Assertions for cpg_pred
 `include "cpg_defs.vh"
+`include "cpg_pred_defs.vh"
 
 module cpg_pred_chk #(
     parameter L5_EN = 0
@@ -23,10 +24,17 @@ module cpg_pred_chk #(
     input [4:0] rd_done_count,
     input       rd_done_error,
 
-    input [ `CPG_NUM_SEG_CLIENTS-1:0] seg_req_valid,
-    input [ `CPG_NUM_SEG_CLIENTS-1:0] seg_req_ready,
+    input [  `CPG_NUM_SEG_CLIENTS-1:0] seg_req_valid,
+    input [  `CPG_NUM_SEG_CLIENTS-1:0] seg_req_ready,
     input [`CPG_NUM_SEG_CLIENTS*6-1:0] seg_req_target,
-    input [ `CPG_NUM_SEG_CLIENTS-1:0] seg_rsp_valid,
+    input [  `CPG_NUM_SEG_CLIENTS-1:0] seg_rsp_valid,
+
+    input       flush_valid,
+    input [5:0] flush_target,
+    input       flush_done,
+    input       skip_req_valid,
+    input       skip_req_ready,
+    input [7:0] skip_req_ring,
 
     input [37*3+2:0] queue_count
 );
@@ -47,33 +55,51 @@ module cpg_pred_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) irq_event == '0)
   else $error("pred raised an interrupt");
 
-  // DMA read client: held requests, one at a time, beats and done inside it
+  // DMA read client: held requests, up to four in flight for different
+  // targets, answered in order with the beats before the done
+  localparam LIST = `CPG_PRED_INFLIGHT;
+
   logic       rd_was_waiting;
   logic [7:0] rd_last_ring;
   logic [4:0] rd_last_count;
-  logic       rd_open;
-  logic [4:0] rd_open_count;
+  logic [7:0] open_ring      [LIST];
+  logic [4:0] open_count     [LIST];
+  int         open_head;
+  int         open_size;
   int         rd_beats;
+  bit         ring_open;
+  bit         too_many;
 
+  // beats of the oldest request, counting one that comes with its done for the next
   always @(posedge clk) begin
     rd_was_waiting <= rst_n && rd_req_valid && !rd_req_ready;
     rd_last_ring   <= rd_req_ring;
     rd_last_count  <= rd_req_count;
     if (!rst_n) begin
-      rd_open  <= 1'b0;
-      rd_beats <= 0;
+      open_head <= 0;
+      open_size <= 0;
+      rd_beats  <= 0;
     end else begin
       if (rd_req_valid && rd_req_ready) begin
-        rd_open       <= 1'b1;
-        rd_open_count <= rd_req_count;
-        rd_beats      <= 0;
-      end else if (rd_done_valid) begin
-        rd_open <= 1'b0;
+        open_ring[(open_head+open_size)%LIST]  <= rd_req_ring;
+        open_count[(open_head+open_size)%LIST] <= rd_req_count;
       end
-      if (rd_data_valid) begin
+      open_size <= open_size + int'(rd_req_valid && rd_req_ready) - int'(rd_done_valid);
+      if (rd_done_valid) begin
+        open_head <= (open_head + 1) % LIST;
+        rd_beats  <= int'(rd_data_valid);
+      end else if (rd_data_valid) begin
         rd_beats <= rd_beats + 1;
       end
     end
+  end
+
+  always @(*) begin
+    ring_open = 1'b0;
+    for (int n = 0; n < LIST; n++) begin
+      if (n < open_size && open_ring[(open_head+n)%LIST] == rd_req_ring) ring_open = 1'b1;
+    end
+    too_many = open_size >= LIST;
   end
 
   read_request_held :
@@ -86,29 +112,88 @@ module cpg_pred_chk #(
       rd_req_valid |-> rd_req_count >= 1 && rd_req_count <= DEPTH && rd_req_ring < NT)
   else $error("DMA read request for ring %0d, %0d entries", rd_req_ring, rd_req_count);
 
-  read_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> !rd_open)
-  else $error("DMA read request while another is outstanding");
+  read_at_most_four :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> !too_many)
+  else $error("DMA read request with %0d requests in flight", open_size);
+
+  read_distinct_targets :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> !ring_open)
+  else $error("DMA read request for ring %0d, which has one in flight", rd_req_ring);
+
+  read_done_in_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_done_valid |-> open_size > 0)
+  else $error("DMA read done outside a request");
 
   read_data_in_request :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid || rd_done_valid |-> rd_open)
-  else $error("DMA read beat or done outside a request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_data_valid |-> open_size > int'(rd_done_valid))
+  else $error("DMA read beat outside a request");
 
   read_done_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_done_valid |-> rd_done_count <= rd_open_count && rd_beats == 2 * rd_done_count)
+      rd_done_valid |-> rd_done_count <= open_count[open_head] && rd_beats == 2 * rd_done_count)
   else
     $error(
         "DMA read done with %0d entries, %0d beats, %0d asked",
         rd_done_count,
         rd_beats,
-        rd_open_count
+        open_count[open_head]
     );
 
   read_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_data_valid && rd_data_last |-> rd_beats % 2 == 1)
+      rd_data_valid && rd_data_last && !rd_done_valid |-> rd_beats % 2 == 1)
   else $error("last beat in the middle of an entry");
+
+  // flushes: one at a time, the ring move only when no request of the target
+  // waits, held until taken or cut short, and one answer per flush
+  logic       flush_pending;
+  logic [5:0] flush_pending_target;
+  logic       skip_was_waiting;
+  logic [7:0] skip_last_ring;
+  logic       done_due;
+
+  always @(posedge clk) begin
+    skip_was_waiting <= rst_n && skip_req_valid && !skip_req_ready;
+    skip_last_ring   <= skip_req_ring;
+    if (!rst_n) begin
+      flush_pending <= 1'b0;
+      done_due      <= 1'b0;
+    end else begin
+      done_due <= (flush_pending && ((skip_req_valid && skip_req_ready) || time_break)) ||
+          (flush_valid && time_break);
+      if (flush_valid) begin
+        flush_pending        <= !time_break;
+        flush_pending_target <= flush_target;
+      end else if ((skip_req_valid && skip_req_ready) || time_break) begin
+        flush_pending <= 1'b0;
+      end
+    end
+  end
+
+  flush_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> !flush_pending)
+  else $error("flush while another one is pending");
+
+  flush_answered_once :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_done == done_due)
+  else $error("flush_done %0d, expected %0d", flush_done, done_due);
+
+  skip_for_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_req_valid |-> flush_pending && skip_req_ring == {2'b00, flush_pending_target})
+  else $error("ring move of ring %0d without its flush", skip_req_ring);
+
+  skip_after_requests :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_req_valid |-> !(rd_req_valid && rd_req_ring == skip_req_ring))
+  else $error("ring move of ring %0d while a request of it waits", skip_req_ring);
+
+  skip_held :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_was_waiting && !$past(
+      time_break
+  ) |-> skip_req_valid && skip_req_ring == skip_last_ring)
+  else $error("ring move dropped or changed while waiting");
 
   // lookups: held requests, bounded wait, answered two cycles after acceptance
   genvar c;
@@ -198,5 +283,11 @@ bind cpg_pred cpg_pred_chk #(
     .seg_req_ready (seg_req_ready),
     .seg_req_target(seg_req_target),
     .seg_rsp_valid (seg_rsp_valid),
+    .flush_valid   (flush_valid),
+    .flush_target  (flush_target),
+    .flush_done    (flush_done),
+    .skip_req_valid(skip_req_valid),
+    .skip_req_ready(skip_req_ready),
+    .skip_req_ring (skip_req_ring),
     .queue_count   ({{(38 - NT) * 3{1'b0}}, queue_count})
 );

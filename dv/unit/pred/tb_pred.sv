@@ -28,6 +28,9 @@ module tb_pred #(
   int                 toggle_per_mille;
   int                 break_per_mille;
   int                 pop_pct;
+  int                 read_latency;
+  int                 flush_per_mille;
+  int                 wake_pct;
   int                 cycles;
   int                 errors;
 
@@ -65,39 +68,58 @@ module tb_pred #(
   logic  [    NC-1:0] seg_pop_valid;
   logic  [  NC*6-1:0] seg_pop_target;
 
+  logic               flush_valid;
+  logic  [       5:0] flush_target;
+  logic  [      31:0] flush_block;
+  wire                flush_done;
+  wire                skip_req_valid;
+  logic               skip_req_ready;
+  wire   [       7:0] skip_req_ring;
+  logic               tail_wake_valid;
+  logic  [       5:0] tail_wake_target;
+
   cpg_pred #(
       .L5_EN(L5_EN)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reg_req_valid  (reg_req_valid),
-      .reg_req_write  (reg_req_write),
-      .reg_req_addr   (reg_req_addr),
-      .reg_req_wdata  (reg_req_wdata),
-      .reg_rsp_valid  (reg_rsp_valid),
-      .reg_rsp_rdata  (reg_rsp_rdata),
-      .reg_rsp_error  (reg_rsp_error),
-      .irq_event      (irq_event),
-      .time_break     (time_break),
-      .target_enable  (target_enable),
-      .rd_req_valid   (rd_req_valid),
-      .rd_req_ready   (rd_req_ready),
-      .rd_req_ring    (rd_req_ring),
-      .rd_req_count   (rd_req_count),
-      .rd_data_valid  (rd_data_valid),
-      .rd_data        (rd_data),
-      .rd_data_last   (rd_data_last),
-      .rd_done_valid  (rd_done_valid),
-      .rd_done_count  (rd_done_count),
-      .rd_done_error  (rd_done_error),
-      .seg_req_valid  (seg_req_valid),
-      .seg_req_ready  (seg_req_ready),
-      .seg_req_target (seg_req_target),
-      .seg_rsp_valid  (seg_rsp_valid),
-      .seg_rsp_present(seg_rsp_present),
-      .seg_rsp_data   (seg_rsp_data),
-      .seg_pop_valid  (seg_pop_valid),
-      .seg_pop_target (seg_pop_target)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_req_valid   (reg_req_valid),
+      .reg_req_write   (reg_req_write),
+      .reg_req_addr    (reg_req_addr),
+      .reg_req_wdata   (reg_req_wdata),
+      .reg_rsp_valid   (reg_rsp_valid),
+      .reg_rsp_rdata   (reg_rsp_rdata),
+      .reg_rsp_error   (reg_rsp_error),
+      .irq_event       (irq_event),
+      .time_break      (time_break),
+      .target_enable   (target_enable),
+      .rd_req_valid    (rd_req_valid),
+      .rd_req_ready    (rd_req_ready),
+      .rd_req_ring     (rd_req_ring),
+      .rd_req_count    (rd_req_count),
+      .rd_data_valid   (rd_data_valid),
+      .rd_data         (rd_data),
+      .rd_data_last    (rd_data_last),
+      .rd_done_valid   (rd_done_valid),
+      .rd_done_count   (rd_done_count),
+      .rd_done_error   (rd_done_error),
+      .seg_req_valid   (seg_req_valid),
+      .seg_req_ready   (seg_req_ready),
+      .seg_req_target  (seg_req_target),
+      .seg_rsp_valid   (seg_rsp_valid),
+      .seg_rsp_present (seg_rsp_present),
+      .seg_rsp_data    (seg_rsp_data),
+      .seg_pop_valid   (seg_pop_valid),
+      .seg_pop_target  (seg_pop_target),
+      .flush_valid     (flush_valid),
+      .flush_target    (flush_target),
+      .flush_block     (flush_block),
+      .flush_done      (flush_done),
+      .skip_req_valid  (skip_req_valid),
+      .skip_req_ready  (skip_req_ready),
+      .skip_req_ring   (skip_req_ring),
+      .tail_wake_valid (tail_wake_valid),
+      .tail_wake_target(tail_wake_target)
   );
 
   // Clock and watchdog
@@ -115,74 +137,150 @@ module tb_pred #(
   end
 
   // ---------------------------------------------------------------------------
-  // Model: rings in memory, the queues and the request in flight
+  // Model: rings in memory, the queues and the requests in flight
   // ---------------------------------------------------------------------------
-  seg_t ring           [NT] [$];
-  bit   ring_stopped   [NT];
-  int   ring_stop_cycle[NT];
-  seg_t queue          [NT] [$];
-  int   posted;
+  seg_t   ring           [NT] [$];
+  bit     ring_stopped   [NT];
+  int     ring_stop_cycle[NT];
+  seg_t   queue          [NT] [$];
+  longint next_start     [NT];
+  int     posted;
 
-  // stub DMA reader
+  // Reader model. A request waits a few cycles for ready, or as long as its
+  // target is stalled, and then joins the requests in flight. The oldest one
+  // answers once its latency has passed with its beats and then its done, and
+  // the next one may send its first beat in the cycle of that done.
+  localparam LIST = 8;
   typedef enum {
-    DMA_IDLE,
-    DMA_ACCEPT,
-    DMA_LATENCY,
-    DMA_BEATS,
-    DMA_DONE
-  } dma_state_t;
+    READ_WAIT,
+    READ_BEATS,
+    READ_DONE
+  } read_phase_t;
 
-  dma_state_t       dma_state;
-  int               dma_wait;
-  int               dma_target;
-  int               dma_count;
-  bit               dma_error;
-  bit               dma_dropped;
-  int               dma_beat;
-  seg_t             dma_entries      [ $];
+  bit                 accept_busy;
+  int                 accept_target;
+  int                 accept_count;
+  int                 accept_wait;
+  bit                 accept_dropped;
+  int                 stall_target;
+  int                 last_wait_cycle;
+
+  int                 read_head;
+  int                 read_open;
+  int                 read_target          [LIST];
+  int                 read_count           [LIST];
+  bit                 read_error           [LIST];
+  bit                 read_dropped         [LIST];
+  bit                 read_moved           [LIST];
+  int                 read_due             [LIST];
+  int                 read_beat            [LIST];
+  int                 read_wait            [LIST];
+  read_phase_t        read_phase           [LIST];
+  seg_t               read_entries         [LIST] [DEPTH];
+  int                 max_open;
+  bit                 in_reset;
+  int                 beats_at_done;
 
   // a request whose done is in the next cycle, then its commit
-  bit               ending_due;
-  int               ending_target;
-  bit               ending_dropped;
-  seg_t             ending_entries   [ $];
-  bit               commit_due;
-  int               commit_target;
-  bit               commit_dropped;
-  seg_t             commit_entries   [ $];
+  bit                 ending_due;
+  int                 ending_target;
+  bit                 ending_dropped;
+  seg_t               ending_entries       [   $];
+  bit                 commit_due;
+  int                 commit_target;
+  bit                 commit_dropped;
+  seg_t               commit_entries       [   $];
+
+  // flushes and ring moves
+  bit                 trim_due;
+  int                 trim_target;
+  logic        [31:0] trim_block;
+  bit                 flush_pending;
+  int                 flush_pending_target;
+  int                 flush_start_cycle;
+  bit                 flush_open;
+  bit                 done_expected;
+  bit                 skip_stall;
+  int                 flushes;
+  int                 flushes_broken;
+  int                 moves;
+  int                 trimmed;
+  int                 moved_requests;
 
   // counts the registers must match
-  int               fetches;
-  int               entries_taken;
-  int               fetch_errors;
-  int               dropped_requests;
-  int               pops_together;
-  int               pop_meets_commit;
-  int               double_pops;
-  int               lookups_checked;
-  int               lookups_present;
+  int                 fetches;
+  int                 entries_taken;
+  int                 fetch_errors;
+  int                 dropped_requests;
+  int                 pops_together;
+  int                 pop_meets_commit;
+  int                 double_pops;
+  int                 lookups_checked;
+  int                 lookups_present;
 
-  // clients: client c owns targets t with t % 6 == c
-  bit               clients_on;
-  bit               break_now;
-  bit               posting_on;
-  bit               enable_want      [NT];
-  int               enable_hold      [NT];
-  logic       [5:0] client_target    [NC];
-  bit               expect_present   [NC] [$];
-  seg_t             expect_data      [NC] [$];
-  int               expect_target    [NC] [$];
-  bit               pop_next         [NC];
-  int               pop_which        [NC];
+  // first commit of each target, for the fetch time
+  bit                 measure_on;
+  int                 first_commit         [  NT];
 
+  // clients: client c owns targets t with t % 7 == c
+  bit                 clients_on;
+  bit                 break_now;
+  bit                 posting_on;
+  bit                 enable_want          [  NT];
+  int                 enable_hold          [  NT];
+  logic        [ 5:0] client_target        [  NC];
+  bit                 expect_present       [  NC] [    $];
+  seg_t               expect_data          [  NC] [    $];
+  int                 expect_target        [  NC] [    $];
+  bit                 pop_next             [  NC];
+  int                 pop_which            [  NC];
+  int                 lookup_requests      [   $];
+  int                 pop_requests         [   $];
+  int                 wake_requests        [   $];
+  bit                 flush_req;
+  int                 flush_req_target;
+  logic        [31:0] flush_req_block;
+  bit                 flush_req_break;
+
+  function automatic bit is_l5(int t);
+    return L5_EN && t >= 24 && t < NUM_CH;
+  endfunction
+
+  // switch tracking index of a segment
+  function automatic logic [63:0] switch_index(int t, seg_t seg);
+    return is_l5(t) ? seg[63:0] : {1'b0, seg[63:1]};
+  endfunction
+
+  function automatic bit at_or_after(int t, seg_t seg, logic [31:0] block);
+    logic [63:0] distance;
+    distance = switch_index(t, seg) - {22'd0, block, 10'd0};
+    return !distance[63];
+  endfunction
+
+  // receiver count of a switch tracking index
+  function automatic logic [63:0] start_of(int t, logic [63:0] index);
+    return is_l5(t) ? index : {index[62:0], 1'b0};
+  endfunction
+
+  // Segments of one ring follow each other in switch order
   function automatic seg_t new_segment(int t);
     seg_t s;
     posted++;
     s = {
       $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
     };
-    s[15:0] = 16'(posted);
-    s[21:16] = 6'(t);
+    next_start[t] += 2 * $urandom_range(1, 3000);
+    s[63:0]  = 64'(next_start[t]);
+    s[79:64] = 16'(posted);
+    s[85:80] = 6'(t);
+    return s;
+  endfunction
+
+  function automatic seg_t segment_at(int t, logic [63:0] index);
+    seg_t s;
+    s = new_segment(t);
+    s[63:0] = start_of(t, index);
+    next_start[t] = longint'(s[63:0]);
     return s;
   endfunction
 
@@ -191,27 +289,39 @@ module tb_pred #(
     return c + NC * $urandom_range(0, choices - 1);
   endfunction
 
+  // a request of the target loses its entries in this cycle
+  function automatic bit killed(int t);
+    return !target_enable[t] || time_break || (flush_valid && int'(flush_target) == t);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_step();
     end else begin
+      in_reset = 0;
       step();
     end
   end
 
   task automatic reset_step();
-    dma_state = DMA_IDLE;
-    rd_req_ready  <= 1'b0;
-    rd_data_valid <= 1'b0;
-    rd_data_last  <= 1'b0;
-    rd_done_valid <= 1'b0;
-    rd_done_count <= '0;
-    rd_done_error <= 1'b0;
-    seg_req_valid <= '0;
-    seg_pop_valid <= '0;
+    accept_busy = 0;
+    read_open   = 0;
+    read_head   = 0;
+    rd_req_ready   <= 1'b0;
+    rd_data_valid  <= 1'b0;
+    rd_data_last   <= 1'b0;
+    rd_done_valid  <= 1'b0;
+    rd_done_count  <= '0;
+    rd_done_error  <= 1'b0;
+    seg_req_valid  <= '0;
+    seg_pop_valid  <= '0;
+    skip_req_ready <= 1'b0;
     ending_due = 0;
     commit_due = 0;
-    dma_entries.delete();
+    trim_due = 0;
+    flush_pending = 0;
+    flush_open = 0;
+    done_expected = 0;
     for (int t = 0; t < NT; t++) queue[t].delete();
     for (int c = 0; c < NC; c++) begin
       expect_present[c].delete();
@@ -219,6 +329,10 @@ module tb_pred #(
       expect_target[c].delete();
       pop_next[c] = 0;
     end
+    if (in_reset && (skip_req_valid === 1'b1 || flush_done === 1'b1)) begin
+      fail("ring move or flush answer in reset");
+    end
+    in_reset = 1;
   endtask
 
   // One cycle: the events of the cycle that just ended, in the order the
@@ -227,10 +341,29 @@ module tb_pred #(
     int pops_this_cycle;
     bit flushed[NT];
 
-    // flushes
+    // disabled targets and time breaks empty the queues
     for (int t = 0; t < NT; t++) begin
       flushed[t] = !target_enable[t] || time_break;
       if (flushed[t]) queue[t].delete();
+    end
+
+    // the trim of a flush seen in the cycle before goes first
+    if (trim_due) begin
+      seg_t kept[$];
+      for (int i = 0; i < queue[trim_target].size(); i++) begin
+        if (at_or_after(trim_target, queue[trim_target][i], trim_block)) begin
+          trimmed++;
+        end else begin
+          kept.push_back(queue[trim_target][i]);
+        end
+      end
+      queue[trim_target] = kept;
+      trim_due = 0;
+    end
+    if (flush_valid && !time_break) begin
+      trim_due    = 1;
+      trim_target = int'(flush_target);
+      trim_block  = flush_block;
     end
 
     // pops, taken only from entries already held
@@ -250,9 +383,13 @@ module tb_pred #(
 
     // the commit of the request whose done came in the cycle before
     if (commit_due) begin
-      if (!commit_dropped && !flushed[commit_target]) begin
+      if (!commit_dropped && !flushed[commit_target] &&
+          !(flush_valid && int'(flush_target) == commit_target)) begin
         foreach (commit_entries[i]) queue[commit_target].push_back(commit_entries[i]);
         entries_taken += commit_entries.size();
+        if (measure_on && first_commit[commit_target] < 0 && commit_entries.size() > 0) begin
+          first_commit[commit_target] = cycles;
+        end
         if (queue[commit_target].size() > DEPTH) begin
           fail($sformatf(
                "target %0d queue overflows to %0d", commit_target, queue[commit_target].size()));
@@ -265,7 +402,7 @@ module tb_pred #(
 
     // the done of this cycle is committed in the next
     if (ending_due) begin
-      if (!target_enable[ending_target] || time_break) ending_dropped = 1;
+      if (killed(ending_target)) ending_dropped = 1;
       commit_due     = 1;
       commit_target  = ending_target;
       commit_dropped = ending_dropped;
@@ -327,104 +464,213 @@ module tb_pred #(
       end
     end
 
+    flush_step();
     dma_step();
     client_step();
   endtask
 
-  // Stub DMA reader: random acceptance delay, latency, beat gaps and errors
+  // Flush answers and ring moves. The bus takes a move after a random wait,
+  // or holds it while skip_stall is set.
+  task automatic flush_step();
+    if (flush_done !== done_expected) begin
+      fail($sformatf("flush_done %0d, expected %0d", flush_done, done_expected));
+    end
+    if (flush_done) flush_open = 0;
+    done_expected = 0;
+
+    if (skip_req_valid) begin
+      if (!flush_pending) begin
+        fail("ring move without a flush");
+      end else if (int'(skip_req_ring) != flush_pending_target) begin
+        fail($sformatf("ring move of ring %0d, flush of %0d", skip_req_ring, flush_pending_target));
+      end
+      if (accept_busy && accept_target == int'(skip_req_ring)) begin
+        fail("ring move while a request of the target waits for the reader");
+      end
+    end else if (flush_pending && cycles - flush_start_cycle > 4 && cycles - last_wait_cycle > 4) begin
+      fail($sformatf("flush of target %0d: no ring move asked", flush_pending_target));
+    end
+
+    if (skip_req_valid && skip_req_ready) begin
+      int t;
+      t = int'(skip_req_ring);
+      ring[t].delete();
+      for (int n = 0; n < read_open; n++) begin
+        int i;
+        i = (read_head + n) % LIST;
+        if (read_target[i] == t) begin
+          read_moved[i] = 1;
+          moved_requests++;
+        end
+      end
+      moves++;
+      done_expected = 1;
+      flush_pending = 0;
+    end else if (flush_pending && time_break) begin
+      done_expected = 1;
+      flush_pending = 0;
+      flushes_broken++;
+    end
+
+    if (flush_valid) begin
+      flushes++;
+      if (flush_pending) fail("flush while another one is pending");
+      if (time_break) begin
+        done_expected = 1;
+        flushes_broken++;
+      end else begin
+        flush_pending        = 1;
+        flush_pending_target = int'(flush_target);
+        flush_start_cycle    = cycles;
+      end
+    end
+
+    skip_req_ready <= !skip_stall && ($urandom_range(0, 2) == 0);
+  endtask
+
+  task automatic send_beat(int i);
+    seg_t entry;
+    entry = read_entries[i][read_beat[i]/2];
+    rd_data_valid <= 1'b1;
+    rd_data       <= (read_beat[i] % 2 == 0) ? entry[127:0] : entry[255:128];
+    rd_data_last  <= (read_beat[i] == 2 * read_count[i] - 1);
+    read_beat[i]++;
+    if (read_beat[i] == 2 * read_count[i]) begin
+      read_phase[i] = READ_DONE;
+      read_wait[i]  = $urandom_range(1, 4);
+    end
+  endtask
+
+  task automatic send_done(int i);
+    int t;
+    t = read_target[i];
+    rd_done_valid <= 1'b1;
+    rd_done_count <= 5'(read_count[i]);
+    rd_done_error <= read_error[i];
+    if (read_error[i]) begin
+      fetch_errors++;
+      if (!ring_stopped[t]) begin
+        ring_stopped[t]    = 1;
+        ring_stop_cycle[t] = cycles;
+      end
+    end else if (!read_moved[i]) begin
+      for (int n = 0; n < read_count[i]; n++) void'(ring[t].pop_front());
+    end
+    ending_due     = 1;
+    ending_target  = t;
+    ending_dropped = read_dropped[i] || read_error[i];
+    ending_entries.delete();
+    for (int n = 0; n < read_count[i]; n++) ending_entries.push_back(read_entries[i][n]);
+    read_head = (read_head + 1) % LIST;
+    read_open--;
+  endtask
+
+  // Reader: acceptance, latency, beats with gaps, dones and errors
   task automatic dma_step();
     rd_req_ready  <= 1'b0;
     rd_data_valid <= 1'b0;
     rd_data_last  <= 1'b0;
     rd_done_valid <= 1'b0;
-    if (dma_state != DMA_IDLE && (!target_enable[dma_target] || time_break)) begin
-      dma_dropped = 1;
+
+    if (accept_busy && killed(accept_target)) accept_dropped = 1;
+    for (int n = 0; n < read_open; n++) begin
+      int i;
+      i = (read_head + n) % LIST;
+      if (killed(read_target[i])) read_dropped[i] = 1;
     end
-    case (dma_state)
-      DMA_IDLE: begin
-        if (rd_req_valid) begin
-          dma_target  = int'(rd_req_ring);
-          dma_dropped = !target_enable[dma_target] || time_break;
-          dma_wait    = $urandom_range(0, 3);
-          dma_state   = DMA_ACCEPT;
-          if (rd_req_count == 0 || int'(rd_req_count) > DEPTH - queue[dma_target].size()) begin
-            fail($sformatf(
-                 "request for %0d entries of target %0d, which holds %0d",
-                 rd_req_count,
-                 dma_target,
-                 queue[dma_target].size()
-                 ));
+
+    // acceptance
+    if (!accept_busy) begin
+      if (rd_req_valid) begin
+        accept_busy    = 1;
+        accept_target  = int'(rd_req_ring);
+        accept_count   = int'(rd_req_count);
+        accept_dropped = killed(accept_target);
+        accept_wait    = $urandom_range(0, 3);
+        if (accept_count == 0 || accept_count > DEPTH - queue[accept_target].size()) begin
+          fail($sformatf(
+               "request for %0d entries of target %0d, which holds %0d",
+               accept_count,
+               accept_target,
+               queue[accept_target].size()
+               ));
+        end
+        if (read_open >= `CPG_PRED_INFLIGHT) fail("request beyond four in flight");
+        for (int n = 0; n < read_open; n++) begin
+          if (read_target[(read_head+n)%LIST] == accept_target) begin
+            fail($sformatf("second request for target %0d in flight", accept_target));
           end
         end
       end
-      DMA_ACCEPT: begin
-        if (rd_req_ready) begin
-          fetches++;
-          dma_entries.delete();
-          if (ring_stopped[dma_target]) begin
-            dma_count = 0;
-            dma_error = 1;
+    end else if (rd_req_ready) begin
+      int i;
+      i = (read_head + read_open) % LIST;
+      fetches++;
+      read_target[i]  = accept_target;
+      read_dropped[i] = accept_dropped;
+      read_moved[i]   = 0;
+      if (ring_stopped[accept_target]) begin
+        read_count[i] = 0;
+        read_error[i] = 1;
+      end else begin
+        read_count[i] = (ring[accept_target].size() < accept_count) ?
+            ring[accept_target].size() : accept_count;
+        read_error[i] = (read_count[i] > 0) && ($urandom_range(0, 99) < error_pct);
+        for (int n = 0; n < read_count[i]; n++) read_entries[i][n] = ring[accept_target][n];
+      end
+      read_due[i]   = cycles + ((read_latency > 0) ? read_latency : $urandom_range(1, 20));
+      read_beat[i]  = 0;
+      read_phase[i] = READ_WAIT;
+      read_open++;
+      if (read_open > max_open) max_open = read_open;
+      accept_busy = 0;
+    end else if (accept_target == stall_target) begin
+      last_wait_cycle = cycles;
+    end else begin
+      last_wait_cycle = cycles;
+      if (accept_wait == 0) begin
+        rd_req_ready <= 1'b1;
+      end else begin
+        accept_wait--;
+      end
+    end
+
+    // answers of the oldest request
+    if (read_open > 0) begin
+      int i;
+      i = read_head;
+      case (read_phase[i])
+        READ_WAIT: begin
+          if (cycles >= read_due[i]) begin
+            read_phase[i] = (read_count[i] > 0) ? READ_BEATS : READ_DONE;
+            read_wait[i]  = $urandom_range(1, 4);
+          end
+        end
+        READ_BEATS: begin
+          if ($urandom_range(0, 3) != 0) send_beat(i);
+        end
+        default: begin
+          if (read_wait[i] > 1) begin
+            read_wait[i]--;
           end else begin
-            dma_count = (ring[dma_target].size() < int'(rd_req_count)) ? ring[dma_target].size() :
-                int'(rd_req_count);
-            dma_error = (dma_count > 0) && ($urandom_range(0, 99) < error_pct);
-            for (int i = 0; i < dma_count; i++) dma_entries.push_back(ring[dma_target][i]);
-          end
-          dma_beat  = 0;
-          dma_wait  = $urandom_range(1, 20);
-          dma_state = DMA_LATENCY;
-        end else if (dma_wait == 0) begin
-          rd_req_ready <= 1'b1;
-        end else begin
-          dma_wait--;
-        end
-      end
-      DMA_LATENCY: begin
-        if (dma_wait > 0) begin
-          dma_wait--;
-        end else begin
-          dma_state = (dma_count > 0) ? DMA_BEATS : DMA_DONE;
-          dma_wait  = $urandom_range(1, 4);
-        end
-      end
-      DMA_BEATS: begin
-        if ($urandom_range(0, 3) != 0) begin
-          seg_t entry;
-          entry = dma_entries[dma_beat/2];
-          rd_data_valid <= 1'b1;
-          rd_data       <= (dma_beat % 2 == 0) ? entry[127:0] : entry[255:128];
-          rd_data_last  <= (dma_beat == 2 * dma_count - 1);
-          dma_beat++;
-          if (dma_beat == 2 * dma_count) begin
-            dma_state = DMA_DONE;
-            dma_wait  = $urandom_range(1, 4);
-          end
-        end
-      end
-      default: begin
-        if (dma_wait > 1) begin
-          dma_wait--;
-        end else begin
-          rd_done_valid <= 1'b1;
-          rd_done_count <= 5'(dma_count);
-          rd_done_error <= dma_error;
-          if (dma_error) begin
-            fetch_errors++;
-            if (!ring_stopped[dma_target]) begin
-              ring_stopped[dma_target]    = 1;
-              ring_stop_cycle[dma_target] = cycles;
+            send_done(i);
+            // the first beat of the next request may come with the done
+            if (read_open > 0) begin
+              int j;
+              j = read_head;
+              if (read_phase[j] == READ_WAIT && cycles >= read_due[j] && read_count[j] > 0 &&
+                  $urandom_range(
+                      0, 1
+                  ) == 0) begin
+                read_phase[j] = READ_BEATS;
+                send_beat(j);
+                beats_at_done++;
+              end
             end
-          end else begin
-            for (int i = 0; i < dma_count; i++) void'(ring[dma_target].pop_front());
           end
-          ending_due     = 1;
-          ending_target  = dma_target;
-          ending_dropped = dma_dropped || dma_error;
-          ending_entries = dma_entries;
-          dma_state      = DMA_IDLE;
         end
-      end
-    endcase
+      endcase
+    end
 
     // software restarts a stopped ring after a while
     for (int t = 0; t < NT; t++) begin
@@ -443,6 +689,11 @@ module tb_pred #(
             $urandom_range(NT, 63) : (pick < 4) ? $urandom_range(0, NT - 1) : owned_target(c);
         seg_req_valid[c] <= clients_on && ($urandom_range(0, 3) != 0);
         seg_req_target[c*6+:6] <= 6'(t);
+        // the test's own lookups go through the last client
+        if (!clients_on && c == NC - 1 && lookup_requests.size() > 0) begin
+          seg_req_valid[c] <= 1'b1;
+          seg_req_target[c*6+:6] <= 6'(lookup_requests.pop_front());
+        end
       end
     end
 
@@ -453,6 +704,10 @@ module tb_pred #(
       seg_pop_valid[c] <= pop_next[c] || blind;
       seg_pop_target[c*6+:6] <= pop_next[c] ? 6'(pop_which[c]) : 6'(owned_target(c));
       pop_next[c] = 0;
+    end
+    if (!clients_on && pop_requests.size() > 0) begin
+      seg_pop_valid[NC-1] <= 1'b1;
+      seg_pop_target[(NC-1)*6+:6] <= 6'(pop_requests.pop_front());
     end
     // the owner pops in the cycle a commit arrives for the same target
     if (clients_on && commit_due && $urandom_range(0, 1) == 0) begin
@@ -470,13 +725,48 @@ module tb_pred #(
     end
   endtask
 
-  // Enables, time breaks and ring posting
+  // Enables, time breaks, flushes, TAIL wakes and ring posting
   always @(posedge clk) begin
     if (!rst_n) begin
-      time_break <= 1'b0;
+      time_break      <= 1'b0;
+      flush_valid     <= 1'b0;
+      tail_wake_valid <= 1'b0;
+      flush_req = 0;
+      wake_requests.delete();
     end else begin
       time_break <= break_now || (clients_on && ($urandom_range(0, 999) < break_per_mille));
       break_now = 0;
+
+      // random flushes name a block at or next to one of the target's segments
+      if (clients_on && !flush_open && !flush_req && $urandom_range(0, 999) < flush_per_mille) begin
+        int   t;
+        seg_t known[$];
+        t                = $urandom_range(0, NUM_CH - 1);
+        known            = {queue[t], ring[t]};
+        flush_req        = 1;
+        flush_req_target = t;
+        flush_req_block  = $urandom();
+        flush_req_break  = 0;
+        if (known.size() > 0) begin
+          flush_req_block = 32'(switch_index(t, known[$urandom_range(0, known.size()-1)]) >> 10) +
+              32'($urandom_range(0, 1));
+        end
+      end
+      flush_valid <= flush_req;
+      if (flush_req) begin
+        flush_target <= 6'(flush_req_target);
+        flush_block  <= flush_req_block;
+        if (flush_req_break) time_break <= 1'b1;
+        flush_open = 1;
+        flush_req  = 0;
+      end
+
+      tail_wake_valid <= 1'b0;
+      if (wake_requests.size() > 0) begin
+        tail_wake_valid  <= 1'b1;
+        tail_wake_target <= 6'(wake_requests.pop_front());
+      end
+
       for (int t = 0; t < NT; t++) begin
         if (enable_hold[t] > 0) begin
           enable_hold[t]--;
@@ -489,6 +779,8 @@ module tb_pred #(
         target_enable[t] <= enable_want[t];
         if (posting_on && ring[t].size() < 6 && $urandom_range(0, 99) < 5) begin
           ring[t].push_back(new_segment(t));
+          if ($urandom_range(0, 99) < wake_pct && wake_requests.size() < 4)
+            wake_requests.push_back(t);
         end
       end
     end
@@ -518,20 +810,52 @@ module tb_pred #(
     clients_on = 0;
     posting_on = 0;
     repeat (1100) @(posedge clk);
-    while (dma_state != DMA_IDLE || rd_req_valid || ending_due || commit_due) @(posedge clk);
+    while (accept_busy || read_open > 0 || rd_req_valid || ending_due || commit_due || flush_open ||
+           flush_req || wake_requests.size() > 0) begin
+      @(posedge clk);
+    end
     repeat (4) @(posedge clk);
   endtask
 
-  task automatic check_levels();
+  // Wait until the model has no request in flight, without the retry tick
+  task automatic quiet();
+    repeat (8) @(posedge clk);
+    while (accept_busy || read_open > 0 || rd_req_valid || ending_due || commit_due ||
+           wake_requests.size() > 0) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic bit reading(int t);
+    for (int n = 0; n < read_open; n++) if (read_target[(read_head+n)%LIST] == t) return 1;
+    return 0;
+  endfunction
+
+  // Wait until no request of the target is in flight
+  task automatic quiet_target(int t);
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = (accept_busy && accept_target == t) || (ending_due && ending_target == t) ||
+          (commit_due && commit_target == t);
+      if (reading(t)) busy = 1;
+    end while (busy);
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic check_level(int t);
     logic [31:0] data;
     bit          error;
-    for (int t = 0; t < NT; t++) begin
-      reg_expect(LEVEL_TARGET, 32'(t), 0, 1);
-      reg_access(0, LEVEL, 0, data, error);
-      if (error || data[2:0] != 3'(queue[t].size())) begin
-        fail($sformatf("target %0d: level 0x%0h, expected %0d entries", t, data, queue[t].size()));
-      end
+    reg_expect(LEVEL_TARGET, 32'(t), 0, 1);
+    reg_access(0, LEVEL, 0, data, error);
+    if (error || data[2:0] != 3'(queue[t].size())) begin
+      fail($sformatf("target %0d: level 0x%0h, expected %0d entries", t, data, queue[t].size()));
     end
+  endtask
+
+  task automatic check_levels();
+    for (int t = 0; t < NT; t++) check_level(t);
   endtask
 
   // Counters are read with every target disabled, so no fetch is running
@@ -543,9 +867,58 @@ module tb_pred #(
     reg_expect(ERROR_COUNT, 32'(fetch_errors));
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Tests
-  // ---------------------------------------------------------------------------
+  // A lookup through the last client, checked against the model
+  task automatic lookup(int t);
+    int checked;
+    checked = lookups_checked;
+    lookup_requests.push_back(t);
+    repeat (20) @(posedge clk);
+    if (lookups_checked != checked + 1) fail($sformatf("lookup of target %0d not answered", t));
+  endtask
+
+  task automatic send_flush(int t, logic [31:0] block, bit with_break = 0);
+    flush_req_target = t;
+    flush_req_block  = block;
+    flush_req_break  = with_break;
+    flush_req        = 1;
+    while (flush_req) @(posedge clk);
+  endtask
+
+  task automatic wait_flush_done(int limit = 2000);
+    int waited;
+    waited = 0;
+    while (flush_open || flush_req) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("flush not answered in %0d cycles", limit));
+        break;
+      end
+    end
+  endtask
+
+  // Wait until the model's queue of the target holds the count
+  task automatic wait_level(int t, int count, int limit);
+    int waited;
+    waited = 0;
+    while (queue[t].size() != count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("target %0d holds %0d, expected %0d", t, queue[t].size(), count));
+        break;
+      end
+    end
+  endtask
+
+  // Empty a target's queue by disabling it for a few cycles
+  task automatic empty_target(int t);
+    enable_want[t] = 0;
+    repeat (4) @(posedge clk);
+    enable_want[t] = 1;
+    repeat (4) @(posedge clk);
+  endtask
+
   task automatic enable_all(bit on);
     for (int t = 0; t < NT; t++) begin
       enable_want[t] = on;
@@ -553,6 +926,9 @@ module tb_pred #(
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
   task automatic run_traffic();
     enable_all(1);
     posting_on = 1;
@@ -567,16 +943,20 @@ module tb_pred #(
     $display(
         "         %0d cycles with two or more pops, %0d pops meeting a commit, %0d double pops",
         pops_together, pop_meets_commit, double_pops);
+    $display("         %0d flushes (%0d cut short), %0d segments trimmed, %0d moved requests",
+             flushes, flushes_broken, trimmed, moved_requests);
+    $display("         at most %0d requests in flight, %0d beats with a done", max_open,
+             beats_at_done);
     if (lookups_present < 200 || entries_taken < 100) fail("too little traffic");
     if (pops_together == 0 || pop_meets_commit == 0) fail("pop cases not reached");
     if (error_pct > 0 && fetch_errors == 0) fail("no error injected");
     if (toggle_per_mille > 0 && dropped_requests == 0) fail("no request dropped");
+    if (max_open != `CPG_PRED_INFLIGHT) fail($sformatf("at most %0d requests in flight", max_open));
+    if (flush_per_mille > 0 && (moves < 5 || trimmed < 5)) fail("too few flushes");
   endtask
 
   task automatic test_flush();
     // fill, disable one target: flushed at once, lookups empty, refilled on enable
-    logic [31:0] data;
-    bit          error;
     enable_all(1);
     for (int t = 0; t < NT; t++) begin
       repeat (6) ring[t].push_back(new_segment(t));
@@ -641,10 +1021,15 @@ module tb_pred #(
     reg_access(0, LEVEL, 0, data, error);
     if (data[9] != 1 || data[2:0] != 0) fail($sformatf("empty ring: level 0x%0h", data));
     ring[2].push_back(new_segment(2));
-    repeat (2000) @(posedge clk);
+    read_latency = 400;
+    while (!(read_open > 0 && read_target[read_head] == 2)) @(posedge clk);
+    reg_access(0, LEVEL, 0, data, error);
+    if (data[8] != 1) fail($sformatf("request in flight: level 0x%0h", data));
+    repeat (1000) @(posedge clk);
     settle();
     reg_access(0, LEVEL, 0, data, error);
-    if (data[2:0] != 1) fail($sformatf("one segment: level 0x%0h", data));
+    if (data[2:0] != 1 || data[8] != 0) fail($sformatf("one segment: level 0x%0h", data));
+    read_latency = 0;
     check_counters();
   endtask
 
@@ -677,6 +1062,357 @@ module tb_pred #(
     if (lookups_present < 100) fail("too little traffic after reset");
   endtask
 
+  // Channel targets of both bands: the first and last channel of each band
+  function automatic void flush_targets(ref int targets[$]);
+    targets = {0, 5, 23};
+    if (L5_EN) targets = {targets, 24, 30, 35};
+  endfunction
+
+  // Fill target t with n segments of which the first kept switch before the
+  // block, with the switches next to the block's first sample, and flush it
+  task automatic flush_case(int t, int n, int kept, logic [31:0] block, int extra);
+    logic [63:0] first;
+    first = {22'd0, block, 10'd0};
+    empty_target(t);
+    ring[t].delete();
+    for (int i = 0; i < n + extra; i++) begin
+      logic [63:0] index;
+      if (i < kept) begin
+        // the last kept segment switches on the sample before the block
+        index = first - {32'd0, 32'(2 * (kept - i))} + (is_l5(t) ? 64'd0 : 64'd1);
+      end else begin
+        index = first + {32'd0, 32'(3000 * (i - kept))};
+      end
+      ring[t].push_back(segment_at(t, index));
+    end
+    wake_requests.push_back(t);
+    wait_level(t, n, 400);
+    quiet();
+    check_level(t);
+
+    send_flush(t, block);
+    wait_flush_done();
+    if (queue[t].size() != kept) begin
+      fail($sformatf("target %0d: %0d of %0d kept, expected %0d", t, queue[t].size(), n, kept));
+    end
+    if (ring[t].size() != 0) fail("ring not moved");
+    check_level(t);
+    if (kept > 0) lookup(t);
+
+    // what software writes after the answer is fetched
+    ring[t].push_back(segment_at(t, first + 64'd4000));
+    wake_requests.push_back(t);
+    wait_level(t, (kept < DEPTH) ? kept + 1 : kept, 400);
+    quiet();
+    check_level(t);
+    lookup(t);
+  endtask
+
+  task automatic test_aiding_flush();
+    int targets[$];
+    flush_targets(targets);
+    enable_all(1);
+    repeat (1200) @(posedge clk);
+    quiet();
+    for (int round = 0; round < 3; round++) begin
+      foreach (targets[i]) begin
+        for (int n = 0; n <= DEPTH; n++) begin
+          for (int kept = 0; kept <= n; kept++) begin
+            flush_case(targets[i], n, kept, $urandom_range(32'h0010_0000, 32'h7fff_0000),
+                       (n == DEPTH) ? 2 : 0);
+          end
+        end
+      end
+    end
+    $display("flush: %0d flushes, %0d ring moves, %0d segments trimmed", flushes, moves, trimmed);
+    if (moves != flushes) fail("a flush without its ring move");
+    check_counters();
+  endtask
+
+  // A flush meeting a request in flight, then one waiting for ready
+  task automatic test_flush_in_flight();
+    int targets[$];
+    int t;
+    flush_targets(targets);
+    enable_all(1);
+    repeat (1200) @(posedge clk);
+    quiet();
+    foreach (targets[i]) begin
+      logic [31:0] block;
+      logic [63:0] first;
+      t = targets[i];
+      block = $urandom_range(32'h0010_0000, 32'h7fff_0000);
+      first = {22'd0, block, 10'd0};
+
+      // four queued, two popped; the refill is in flight when the flush comes
+      read_latency = 300;
+      empty_target(t);
+      ring[t].delete();
+      ring[t].push_back(segment_at(t, first - 64'd6000));
+      ring[t].push_back(segment_at(t, first - 64'd4000));
+      ring[t].push_back(segment_at(t, first - 64'd2000));
+      ring[t].push_back(segment_at(t, first));
+      ring[t].push_back(segment_at(t, first + 64'd2000));
+      ring[t].push_back(segment_at(t, first + 64'd4000));
+      wake_requests.push_back(t);
+      wait_level(t, DEPTH, 6000);
+      quiet_target(t);
+      pop_requests.push_back(t);
+      pop_requests.push_back(t);
+      while (!reading(t)) @(posedge clk);
+      repeat (20) @(posedge clk);
+      send_flush(t, block);
+      wait_flush_done();
+      if (queue[t].size() != 1)
+        fail($sformatf("target %0d kept %0d, expected 1", t, queue[t].size()));
+      quiet_target(t);
+      check_level(t);
+      lookup(t);
+
+      // a request waiting for ready holds the ring move back
+      read_latency = 0;
+      stall_target = t;
+      pop_requests.push_back(t);
+      while (!(accept_busy && accept_target == t)) @(posedge clk);
+      repeat (5) @(posedge clk);
+      send_flush(t, block - 32'd8);
+      repeat (50) @(posedge clk);
+      if (skip_req_valid) fail("ring move asked while a request waits");
+      if (!flush_open) fail("flush answered while a request waits");
+      stall_target = -1;
+      wait_flush_done();
+      quiet_target(t);
+      if (queue[t].size() != 0)
+        fail($sformatf("target %0d kept %0d, expected 0", t, queue[t].size()));
+      check_level(t);
+
+      // the target fetches normally again
+      ring[t].push_back(segment_at(t, first + 64'd6000));
+      wake_requests.push_back(t);
+      wait_level(t, 1, 400);
+      quiet_target(t);
+      check_level(t);
+    end
+    read_latency = 0;
+    $display("flush in flight: %0d flushes, %0d moved requests, %0d dropped", flushes,
+             moved_requests, dropped_requests);
+    if (moved_requests < targets.size()) fail("too few requests met a ring move");
+    check_counters();
+  endtask
+
+  // A time break cuts a flush short at once
+  task automatic test_flush_break();
+    int targets[$];
+    int t;
+    int moves_before;
+    flush_targets(targets);
+    enable_all(1);
+    repeat (1200) @(posedge clk);
+    quiet();
+    moves_before = moves;
+    foreach (targets[i]) begin
+      logic [31:0] block;
+      logic [63:0] first;
+      t = targets[i];
+      block = $urandom_range(32'h0010_0000, 32'h7fff_0000);
+      first = {22'd0, block, 10'd0};
+
+      // in the cycle of the flush
+      ring[t].push_back(segment_at(t, first + 64'd2000));
+      wake_requests.push_back(t);
+      wait_level(t, 1, 400);
+      quiet();
+      send_flush(t, block, 1);
+      wait_flush_done(4);
+      quiet();
+
+      // while the move waits for the bus
+      ring[t].push_back(segment_at(t, first + 64'd4000));
+      wake_requests.push_back(t);
+      wait_level(t, 1, 400);
+      quiet();
+      skip_stall = 1;
+      send_flush(t, block);
+      repeat (30) @(posedge clk);
+      if (!skip_req_valid) fail("no ring move asked");
+      break_now = 1;
+      wait_flush_done(8);
+      skip_stall = 0;
+      quiet();
+
+      // while a request of the target waits for ready
+      ring[t].push_back(segment_at(t, first + 64'd6000));
+      wake_requests.push_back(t);
+      wait_level(t, 1, 400);
+      quiet();
+      stall_target = t;
+      pop_requests.push_back(t);
+      while (!(accept_busy && accept_target == t)) @(posedge clk);
+      send_flush(t, block);
+      repeat (20) @(posedge clk);
+      if (skip_req_valid) fail("ring move asked while a request waits");
+      break_now = 1;
+      wait_flush_done(8);
+      stall_target = -1;
+      quiet();
+      if (queue[t].size() != 0) fail($sformatf("target %0d holds %0d", t, queue[t].size()));
+
+      // the target fetches normally
+      ring[t].push_back(segment_at(t, first + 64'd8000));
+      wake_requests.push_back(t);
+      wait_level(t, 1, 400);
+      quiet();
+      check_level(t);
+      empty_target(t);
+    end
+    $display("flush at a time break: %0d flushes, %0d cut short", flushes, flushes_broken);
+    if (flushes_broken != 3 * targets.size()) fail("flushes not cut short");
+    if (moves != moves_before) fail("ring moved by a flush cut short");
+    check_counters();
+  endtask
+
+  // A TAIL write wakes a resting target without the retry tick
+  task automatic test_tail_wake();
+    logic [31:0] data;
+    bit          error;
+    int          worst;
+    // one target at a time, so no other request stands in the way
+    enable_all(0);
+    repeat (1200) @(posedge clk);
+    quiet();
+    worst = 0;
+    for (int k = 0; k < 16; k++) begin
+      int t;
+      int waited;
+      t = (5 * k) % NT;
+      enable_want[t] = 1;
+      repeat (4) @(posedge clk);
+      quiet();
+      repeat ($urandom_range(0, 1023)) @(posedge clk);
+      reg_expect(LEVEL_TARGET, 32'(t), 0, 1);
+      // a retry tick may have started a request
+      do begin
+        quiet();
+        reg_access(0, LEVEL, 0, data, error);
+      end while (data[8]);
+      if (data[9] != 1) fail($sformatf("target %0d not resting: level 0x%0h", t, data));
+
+      // half of them with a request of the target in flight, whose short
+      // answer must not put the target back to rest
+      if (k % 2 == 1) begin
+        read_latency   = 200;
+        enable_want[t] = 0;
+        repeat (4) @(posedge clk);
+        enable_want[t] = 1;
+        while (!reading(t)) @(posedge clk);
+      end
+      ring[t].push_back(new_segment(t));
+      wake_requests.push_back(t);
+      waited = 0;
+      while (queue[t].size() == 0 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      read_latency = 0;
+      if (waited > worst) worst = waited;
+      if (waited > ((k % 2 == 1) ? 460 : 60)) begin
+        fail($sformatf("target %0d served %0d cycles after the wake", t, waited));
+      end
+      quiet();
+      enable_want[t] = 0;
+    end
+    $display("TAIL wake: served at most %0d cycles after the wake", worst);
+    check_counters();
+  endtask
+
+  // Every target given a segment at once, rings empty, reads at a fixed latency
+  task automatic test_fetch_time();
+    int worst;
+    int worst_target;
+    int start;
+    enable_all(1);
+    repeat (1200 + $urandom_range(0, 1023)) @(posedge clk);
+    for (int t = 0; t < NT; t++) begin
+      first_commit[t] = -1;
+      ring[t].push_back(new_segment(t));
+      wake_requests.push_back(t);
+    end
+    measure_on = 1;
+    start = cycles;
+    while (cycles - start <= 40000) begin
+      int missing;
+      missing = 0;
+      for (int t = 0; t < NT; t++) if (first_commit[t] < 0) missing++;
+      if (missing == 0) break;
+      @(posedge clk);
+    end
+    measure_on = 0;
+    worst = -1;
+    worst_target = 0;
+    for (int t = 0; t < NT; t++) begin
+      int taken;
+      taken = (first_commit[t] < 0) ? 40000 : first_commit[t] - start;
+      if (taken > worst) begin
+        worst = taken;
+        worst_target = t;
+      end
+    end
+    $display("fetch time: %0d targets, read latency %0d cycles, %0d requests in flight at most",
+             NT, read_latency, max_open);
+    $display("fetch time: worst %0d cycles (target %0d), required at most 16900", worst,
+             worst_target);
+    if (worst > 16900) fail("fetch time above 16900 cycles");
+    if (max_open != `CPG_PRED_INFLIGHT) fail("fewer than four requests in flight");
+    read_latency = 0;
+    settle();
+    check_levels();
+    check_counters();
+  endtask
+
+  // Reset in the middle of a flush, then the first accesses
+  task automatic test_reset_flush();
+    logic [31:0] data;
+    bit          error;
+    int          t;
+    enable_all(1);
+    t = L5_EN ? 30 : 7;
+    ring[t].push_back(new_segment(t));
+    ring[t].push_back(new_segment(t));
+    wake_requests.push_back(t);
+    wait_level(t, 2, 2000);
+    quiet();
+    skip_stall = 1;
+    send_flush(t, 32'(switch_index(t, queue[t][1]) >> 10));
+    repeat (30) @(posedge clk);
+    if (!skip_req_valid) fail("no ring move asked");
+
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    fetches       = 0;
+    entries_taken = 0;
+    fetch_errors  = 0;
+    skip_stall    = 0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    reg_access(0, FETCH_COUNT, 0, data, error, 1);
+    if (error || data != 0) fail($sformatf("fetch count %0d in the first cycle after reset", data));
+    if (skip_req_valid || flush_done) fail("ring move or flush answer after reset");
+    check_levels();
+
+    // the queue is lost with the reset, and a new flush runs as usual
+    ring[t].push_back(new_segment(t));
+    ring[t].push_back(new_segment(t));
+    wake_requests.push_back(t);
+    wait_level(t, 2, 2000);
+    quiet();
+    send_flush(t, 32'(switch_index(t, queue[t][1]) >> 10));
+    wait_flush_done();
+    if (queue[t].size() != 1)
+      fail($sformatf("target %0d kept %0d, expected 1", t, queue[t].size()));
+    check_level(t);
+    check_counters();
+  endtask
+
   initial begin
     errors = 0;
     cycles = 0;
@@ -693,6 +1429,17 @@ module tb_pred #(
     clients_on = 0;
     posting_on = 0;
     break_now = 0;
+    stall_target = -1;
+    last_wait_cycle = 0;
+    max_open = 0;
+    beats_at_done = 0;
+    skip_stall = 0;
+    flushes = 0;
+    flushes_broken = 0;
+    moves = 0;
+    trimmed = 0;
+    moved_requests = 0;
+    measure_on = 0;
     reg_req_valid = 1'b0;
     reg_req_write = 1'b0;
     reg_req_addr = '0;
@@ -701,10 +1448,18 @@ module tb_pred #(
     seg_req_target = '0;
     seg_pop_target = '0;
     rd_data = '0;
+    flush_valid = 1'b0;
+    flush_target = '0;
+    flush_block = '0;
+    skip_req_ready = 1'b0;
+    tail_wake_valid = 1'b0;
+    tail_wake_target = '0;
     for (int t = 0; t < NT; t++) begin
       ring_stopped[t] = 0;
       enable_want[t]  = 0;
       enable_hold[t]  = 0;
+      next_start[t]   = 2 * longint'($urandom_range(32'h0100_0000, 32'h7fff_ffff));
+      first_commit[t] = -1;
     end
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
@@ -713,6 +1468,9 @@ module tb_pred #(
     if (!$value$plusargs("toggle_per_mille=%d", toggle_per_mille)) toggle_per_mille = 0;
     if (!$value$plusargs("break_per_mille=%d", break_per_mille)) break_per_mille = 0;
     if (!$value$plusargs("pop_pct=%d", pop_pct)) pop_pct = 5;
+    if (!$value$plusargs("read_latency=%d", read_latency)) read_latency = 0;
+    if (!$value$plusargs("flush_per_mille=%d", flush_per_mille)) flush_per_mille = 0;
+    if (!$value$plusargs("wake_pct=%d", wake_pct)) wake_pct = 0;
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -720,11 +1478,17 @@ module tb_pred #(
     repeat (2) @(posedge clk);
 
     case (test_name)
-      "traffic":   run_traffic();
-      "flush":     test_flush();
-      "registers": test_registers();
-      "reset":     test_reset();
-      default:     fail($sformatf("unknown test %s", test_name));
+      "traffic":         run_traffic();
+      "flush":           test_flush();
+      "registers":       test_registers();
+      "reset":           test_reset();
+      "aiding_flush":    test_aiding_flush();
+      "flush_in_flight": test_flush_in_flight();
+      "flush_break":     test_flush_break();
+      "tail_wake":       test_tail_wake();
+      "fetch_time":      test_fetch_time();
+      "reset_flush":     test_reset_flush();
+      default:           fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (10) @(posedge clk);
