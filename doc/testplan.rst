@@ -477,6 +477,107 @@ cycle.
 The bound checker asserts that every lookup is for a channel of the build and
 is answered exactly three cycles later, and covers two lookups in a row.
 
+Prediction queues
+~~~~~~~~~~~~~~~~~
+
+``tb_pred`` tests ``cpg_pred`` in both builds (``tb_pred`` for L1,
+``tb_pred_l1l5``) against a model of its own that keeps every prediction ring,
+every queue and the reader's requests in flight. The reader model takes a
+request after 0 to 3 cycles, fails the run on a fifth request in flight or a
+second one for the same ring, and answers them in order once their latency has passed, with random gaps between beats, the done 1
+to 4 cycles after the last beat, and sometimes the next request's first beat in
+the cycle of a done. The latency is 1 to 20 cycles, or fixed with
+``+read_latency``. The bus side of a flush is modelled too: the move empties the
+ring, a request taken before it leaves ``HEAD`` alone, and ``skip_req_ready``
+comes after a random wait. Every lookup answer, queue level and counter is
+compared, and ``flush_done`` is checked in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``pred_registers``
+     - Register map, SLVERR cases, ``LEVEL`` of a resting target and of one
+       with a request in flight.
+   * - ``pred_flush``, ``pred_flush_l1l5``
+     - A disabled target and a time break empty the queues, which refill from
+       the rings.
+   * - ``pred_traffic``, ``pred_traffic_l1l5``
+     - 40,000 cycles of lookups, pops (two clients on one target, a pop
+       meeting a commit) and ring posting, with four requests in flight.
+   * - ``pred_errors_toggles``, ``pred_errors_toggles_l1l5``
+     - The same with read errors, enable toggles and time breaks (also built
+       with Verilator).
+   * - ``pred_reset``, ``pred_reset_l1l5``
+     - A core reset in mid-traffic and a register read in the first cycle
+       after it (also built with Verilator).
+   * - ``pred_aiding_flush``, ``pred_aiding_flush_l1l5``
+     - Flushes of queues holding 0 to 4 segments, every split between kept
+       and removed, on three channels of each band. The last kept segment
+       switches one sample before the block on L1 and two on L5 (``START`` is
+       even), and the first removed one on the block's first sample, so
+       ``START >> 1`` against ``START`` is told apart. The ring is moved, and a segment written after the answer is
+       fetched.
+   * - ``pred_flush_in_flight``, ``pred_flush_in_flight_l1l5``
+     - A flush while a refill waits 300 cycles for its answer (the entries are
+       lost and ``HEAD`` stays where the move put it), and a flush while a
+       request waits for ready (no move until it is taken).
+   * - ``pred_flush_break``, ``pred_flush_break_l1l5``
+     - A time break in the cycle of the flush, while the move waits for the
+       bus and while a request waits for ready: ``flush_done`` in the next
+       cycle, no move, and the target fetches again.
+   * - ``pred_tail_wake``, ``pred_tail_wake_l1l5``
+     - 16 resting targets, each written and woken at a random point of the
+       retry period, half of them with a request in flight that comes back
+       empty. Served within 60 cycles, or within 460 with the request in
+       flight at a 200-cycle latency.
+   * - ``pred_fetch_time``, ``pred_fetch_time_l1l5``,
+       ``pred_fetch_time_slow_l1l5``
+     - Every ring empty and every target resting, then one segment for each
+       target at once with its TAIL wake. The time until the last target's
+       segment joins its queue must stay within 16,900 cycles.
+   * - ``pred_reset_flush``, ``pred_reset_flush_l1l5``
+     - A core reset while the move waits for the bus: no ``flush_done``, the
+       first register read after the reset, then a flush that runs as usual.
+   * - ``pred_aiding_traffic``, ``pred_aiding_traffic_l1l5``
+     - Traffic with random flushes, TAIL wakes on 20% of the posted segments,
+       and a 40-cycle latency or read errors, enable toggles and time breaks.
+
+The fetch times were measured with ``make test TESTS_ONLY="pred_fetch_time*"``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Targets
+     - Read latency (cycles)
+     - Last target served (cycles)
+   * - ``pred_fetch_time``
+     - 26
+     - 256
+     - 1,980
+   * - ``pred_fetch_time_l1l5``
+     - 38
+     - 256
+     - 2,796
+   * - ``pred_fetch_time_slow_l1l5``
+     - 38
+     - 1,024
+     - 10,541
+
+The reader model adds no ring table accesses, so these times leave out what the
+bus spends per request beyond the latency.
+
+The bound checker asserts that at most four requests are in flight, each for a
+ring with no other request in flight, that the beats and the done of each
+request match its count, that ``skip_req_valid`` is raised only for the
+pending flush and never while a request of its ring waits for ready, that it
+is held until taken unless a time break ends the flush, and that every flush
+gets exactly one ``flush_done``, in the cycle after its move is taken or after
+the time break.
+
 PPS_EN next to a kept second
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

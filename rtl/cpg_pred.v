@@ -224,11 +224,10 @@ module cpg_pred #(
         end
       end
 
-      wire trim_here = trim_valid && (trim_target == THIS_TARGET);
+      wire          trim_here = trim_valid && (trim_target == THIS_TARGET);
       wire [CW-1:0] remaining = trim_here ? kept : count_reg;
       wire [CW-1:0] taken = (pops > remaining) ? remaining : pops;
-      wire          commit_here = commit_valid && (commit_target == THIS_TARGET) &&
-          !(flush_valid && (flush_target == THIS_TARGET));
+      wire          commit_here = commit_valid && (commit_target == THIS_TARGET);
       wire [CW-1:0] added = commit_here ? commit_count : {CW{1'b0}};
 
       always @(posedge clk) begin
@@ -334,7 +333,7 @@ module cpg_pred #(
       // port reaches only a register and not the counter's adder
       entry_add_reg <= (commit_valid && !pick_bit(
           empty, commit_target
-      ) && !(flush_valid && (flush_target == commit_target))) ? commit_count : {CW{1'b0}};
+      )) ? commit_count : {CW{1'b0}};
       entry_count_reg <= entry_count_reg + {{(DW - CW) {1'b0}}, entry_add_reg};
       if (error_pulse) begin
         error_count_reg <= error_count_reg + 1'b1;

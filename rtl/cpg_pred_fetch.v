@@ -117,13 +117,13 @@ module cpg_pred_fetch #(
     end
   end
 
-  // The choice is made on the enables of the cycle before and offered for one
-  // cycle. The offer is taken only if its target is still enabled, not being
-  // flushed and no time break is high, so those ports reach no round-robin
-  // logic. Its queue can only have gained room since, and the room is read again
-  // as it is taken. A target with a request in flight is not a candidate, which
-  // also covers the cycle in which its entries are added and not yet counted.
-  reg [NT-1:0] enable_reg;
+  // The candidates are registered and the choice is offered for one cycle. The
+  // offer is taken only if its target is still enabled, not being flushed and
+  // no time break is high, so those ports reach no round-robin logic. Its queue
+  // can only have gained room since, and the room is read again as it is taken.
+  // A target with a request in flight is not a candidate, which also covers the
+  // cycle in which its entries are added and not yet counted.
+  reg [NT-1:0] eligible_reg;
   reg offer_reg;
   reg [TW-1:0] offer_target_reg;
   reg [NT-1:0] resting_reg;
@@ -132,7 +132,6 @@ module cpg_pred_fetch #(
   reg [LCW-1:0] list_count_reg;
 
   wire [NT-1:0] held = flush_hold ? decode(flush_hold_target) : {NT{1'b0}};
-  wire [NT-1:0] eligible = enable_reg & has_room & ~resting_reg & ~in_flight_reg & ~held;
   wire pick_enable = !offer_reg && !issue_valid_reg && (list_count_reg != LIST_FULL);
   wire [NT-1:0] grant;
   reg [TW-1:0] grant_target;
@@ -149,7 +148,7 @@ module cpg_pred_fetch #(
   ) u_arbiter (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(eligible),
+      .request(eligible_reg),
       .enable (pick_enable),
       .grant  (grant)
   );
@@ -171,11 +170,11 @@ module cpg_pred_fetch #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      enable_reg       <= {NT{1'b0}};
+      eligible_reg     <= {NT{1'b0}};
       offer_reg        <= 1'b0;
       offer_target_reg <= {TW{1'b0}};
     end else begin
-      enable_reg       <= target_enable;
+      eligible_reg     <= target_enable & has_room & ~resting_reg & ~in_flight_reg & ~held;
       offer_reg        <= |grant;
       offer_target_reg <= grant_target;
     end

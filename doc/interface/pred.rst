@@ -57,20 +57,39 @@ L5, and segments must follow each other in the ring in switch order.
 Fetching
 --------
 
-A target is fetched for while ``target_enable[t]`` is high, its queue has room,
-and it is not resting. The unit picks such targets round-robin and has one
-request in flight at a time. The pick is made from the enables of the cycle
-before and is dropped when its target has been disabled since, or when
-``time_break`` is high, so a request leaves one cycle after the pick. Each request asks for as many entries as the queue
-has room for (``rd_req_count`` is 1 to 4) from ring ``t``. The entries are
-written behind the queue's entries as they arrive, and they join the queue only
-when the request's done comes without an error, one cycle after the done.
+A target is a candidate for a fetch while ``target_enable[t]`` is high, its
+queue has room, it is not resting, it has no request in flight and no flush
+holds it. The unit picks candidates round-robin from registered flags and keeps
+up to four requests in flight (``CPG_PRED_INFLIGHT``), each for a different
+target, on its one read client. A pick is offered in the next cycle and dropped
+there if its target has been disabled or flushed since, or if ``time_break`` is
+high. Otherwise the request appears on ``rd_req_valid`` in the cycle after the
+offer and is held until ``rd_req_ready``. The next pick is made once the
+request has been taken and fewer than four are in flight, so the unit can ask
+for a new request every three cycles. Each request asks for as many entries as
+the queue has room for (``rd_req_count`` is 1 to 4) from ring ``t``.
+
+The reader answers the requests in the order it took them. We expect every
+request to end with its done after its last beat, and the beats of the next
+request to follow that done or to start in the same cycle, so a beat in the
+cycle of a done belongs to the next request. The entries are written behind the
+queue's entries as they arrive, and they join the queue only when the request's
+done comes without an error, one cycle after the done.
 
 A request that comes back with fewer entries than asked for, or with an error,
-puts the target to rest. A 1,024-cycle retry timer wakes all resting targets at
-once, so a segment that software adds to an empty ring is fetched after the
-next tick, once the targets ahead of it in the round-robin have been served. A target also stops resting when it is disabled. Software should
-keep each ring at least two segments ahead of the switch being tracked.
+puts the target to rest. A resting target wakes in any of three ways:
+
+* the 1,024-cycle retry timer wakes every resting target at once;
+* a ``tail_wake_valid`` pulse from the bus, sent after software has written
+  the ``TAIL`` of the target's prediction ring, ends that target's rest in the
+  next cycle;
+* disabling the target clears its rest.
+
+A short answer does not put the target to rest if a TAIL wake or a flush of the
+target came while the request was in flight, because software may have added
+segments after the bus read the ring. When every target of the L1/L5 build is
+given a segment at once, the last one is served after about ten latencies of
+the reader. The figures are in the test plan, "Prediction queues".
 
 Flush
 -----
@@ -86,6 +105,53 @@ its ring.
 A request whose done reports an error is dropped the same way and counted in
 ``ERROR_COUNT``. The bus stops the ring on an error, so the request is retried
 at every retry tick, and counted again, until software restarts the ring.
+
+Flush for an AIDING command
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An AIDING command with FLUSH (Vector-tracking aiding, "Flush") reaches the unit
+as a one-cycle pulse on ``flush_valid`` with the channel's target and the
+command's block ``b``. The unit takes it at once and carries it out in this
+order:
+
+#. In the cycle after the pulse the target's queue keeps only the segments
+   ahead of the first one that switches at or after the block's first sample.
+   Segments of a ring follow each other in switch order, so these are exactly
+   the segments that switch before the block. A lookup or pop of the target in
+   that cycle sees the trimmed queue.
+#. A request of the target is dropped, its entries lost, if the pulse comes in
+   any cycle from the first cycle of ``rd_req_valid`` to the cycle of its done.
+   A request whose entries join in the cycle of the pulse is not dropped, and
+   its entries are trimmed like the others.
+#. The target is held from fetching. Once no request of the target waits for
+   ``rd_req_ready``, the unit raises ``skip_req_valid`` with ``skip_req_ring``
+   set to ``CPG_RING_PRED_BASE + t`` and holds it until ``skip_req_ready``. The
+   bus has then taken every request of the target before the move.
+#. ``flush_done`` pulses in the cycle after ``skip_req_ready``. The target is
+   not resting and is fetched for as usual from then on.
+
+A segment switches at or after the block when ``((s >> 10) - b) mod 2^32 <
+2^31`` for its switch tracking index ``s``, which is ``START >> 1`` on L1 and
+``START`` on L5. This is the specification's ``(s - 1024 b) mod 2^64 < 2^63``
+for every ``s`` below 2^42 and goes on to hold after ``BLOCK_L1`` and
+``BLOCK_L5`` wrap, as the block number is their 32 bits. We take the band from
+the target number: targets 24 to 35 of the L1/L5 build are L5 channels, and
+every other target is read as L1, as a search slot is never flushed. The unit
+keeps the switch block of every queued segment in four RAMs of ``NT`` words, one
+per queue slot, written as the segment's first beat pair arrives, so all four
+are read in the cycle of the pulse.
+
+A ``time_break`` in the cycle of the pulse or later, up to the cycle in which
+the move is taken, ends the flush. ``flush_done`` pulses in the next cycle,
+``skip_req_valid`` falls in the next cycle even if the bus has not taken it, and
+no move is made. The time break empties every queue anyway. Channel control
+sends a flush only after the ``flush_done`` of the one before, and the unit
+handles one at a time.
+
+Example: with no request of target 30 waiting, a pulse in cycle ``F`` trims the
+queue at the end of cycle ``F + 1`` and raises ``skip_req_valid`` in cycle ``F +
+2``. If the bus takes the move in that cycle, ``flush_done`` pulses in cycle ``F
++ 3``.
 
 Lookups and pops
 ----------------
@@ -110,6 +176,44 @@ Lateness is judged by the clients, not here. A lane or slot that first sees a
 segment whose switch is already behind it applies the segment at its next block
 start and raises SEG_LATE itself. The unit raises no interrupt.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Use
+   * - ``reg_req_*``, ``reg_rsp_*``
+     - in/out
+     - register port, every access answered the next cycle
+   * - ``time_break``, ``target_enable``
+     - in
+     - empty every queue, or the queue of each disabled target
+   * - ``rd_req_*``, ``rd_data*``, ``rd_done_*``
+     - out/in
+     - read client of the bus reader, up to four requests in flight
+   * - ``seg_req_*``, ``seg_rsp_*``, ``seg_pop_*``
+     - in/out
+     - lookups and pops of the seven clients
+   * - ``flush_valid``, ``flush_target``, ``flush_block``
+     - in
+     - flush of an AIDING command from channel control, one-cycle pulse,
+       always taken
+   * - ``flush_done``
+     - out
+     - one-cycle pulse after the ring move was taken or the flush was ended
+       by ``time_break``
+   * - ``skip_req_valid``, ``skip_req_ready``, ``skip_req_ring``
+     - out/in/out
+     - ring move to the bus, held until ready unless a time break ends the
+       flush
+   * - ``tail_wake_valid``, ``tail_wake_target``
+     - in
+     - a register write of ``TAIL`` of the target's prediction ring, one-cycle
+       pulse
+
 Registers
 ---------
 
@@ -125,7 +229,7 @@ Registers
      - ``FETCH_COUNT``
      - 31:0
      - RO
-     - requests made, wrapping
+     - requests taken by the reader, wrapping
    * - ``0x0604``
      - ``ENTRY_COUNT``
      - 31:0
@@ -146,7 +250,9 @@ Registers
      - 2:0, 8, 9
      - RO
      - entries held (0 to 4), a request in flight for the target (bit 8), the
-       target resting (bit 9); 0 for a target beyond the build
+       target resting (bit 9); 0 for a target beyond the build. Bit 8 is set
+       from the cycle after the request is offered to the cycle in which its
+       entries join
 
 Every access is answered the next cycle. Another offset in the region, or a
 write to a read-only register, answers SLVERR.
@@ -154,6 +260,8 @@ write to a read-only register, answers SLVERR.
 Reset
 -----
 
-A core reset empties every queue, clears the counters and forgets a request in
-flight. The bus is reset with the core, so no beat of that request arrives
-after the reset. No lookup is accepted while the unit is in reset.
+A core reset empties every queue, clears the counters and forgets the requests
+in flight and a flush under way, which gets no ``flush_done``. The bus and
+channel control are reset with the core, so no beat of those requests arrives
+after the reset and no flush waits for its answer. No lookup is accepted while
+the unit is in reset.

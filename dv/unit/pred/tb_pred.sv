@@ -383,8 +383,7 @@ module tb_pred #(
 
     // the commit of the request whose done came in the cycle before
     if (commit_due) begin
-      if (!commit_dropped && !flushed[commit_target] &&
-          !(flush_valid && int'(flush_target) == commit_target)) begin
+      if (!commit_dropped && !flushed[commit_target]) begin
         foreach (commit_entries[i]) queue[commit_target].push_back(commit_entries[i]);
         entries_taken += commit_entries.size();
         if (measure_on && first_commit[commit_target] < 0 && commit_entries.size() > 0) begin
