@@ -486,7 +486,8 @@ every queue and the reader's requests in flight. The reader model takes a
 request after 0 to 3 cycles, fails the run on a fifth request in flight or a
 second one for the same ring, and answers them in order once their latency has passed, with random gaps between beats, the done 1
 to 4 cycles after the last beat, and sometimes the next request's first beat in
-the cycle of a done. The latency is 1 to 20 cycles, or fixed with
+the cycle of a done. With ``+done_with_last_pct`` some dones come with the last
+beat instead. The latency is 1 to 20 cycles, or fixed with
 ``+read_latency``. The bus side of a flush is modelled too: the move empties the
 ring, a request taken before it leaves ``HEAD`` alone, and ``skip_req_ready``
 comes after a random wait. Every lookup answer, queue level and counter is
@@ -542,8 +543,9 @@ compared, and ``flush_done`` is checked in every cycle.
      - A core reset while the move waits for the bus: no ``flush_done``, the
        first register read after the reset, then a flush that runs as usual.
    * - ``pred_aiding_traffic``, ``pred_aiding_traffic_l1l5``
-     - Traffic with random flushes, TAIL wakes on 20% of the posted segments,
-       and a 40-cycle latency or read errors, enable toggles and time breaks.
+     - Traffic with random flushes and TAIL wakes on 20% of the posted
+       segments, in L1 with a 40-cycle latency and 10% of the dones with the
+       last beat, in L1/L5 with read errors, enable toggles and time breaks.
 
 The fetch times were measured with ``make test TESTS_ONLY="pred_fetch_time*"``:
 

@@ -227,32 +227,27 @@ module cpg_pred_fetch #(
   wire head_live = !list_dropped_reg[list_head_reg] && !list_killed[list_head_reg];
   wire head_rests = short_fetch && !list_woken_reg[list_head_reg] && !list_wake[list_head_reg];
 
-  // The reader ends a request with its done after the last beat, so a beat in
-  // the cycle of a done belongs to the next request
+  // The reader ends a request with its done after the last beat, or with it.
+  // A beat in the cycle of a done without the last mark is therefore the first
+  // beat of the next request.
   reg odd_beat_reg;
   reg [QL-1:0] pairs_reg;
   reg [`CPG_AXI_DATA_W-1:0] first_beat_reg;
   reg retire_reg;
 
-  wire [LL-1:0] beat_entry = rd_done_valid ? list_next : list_head_reg;
-  wire beat_second = rd_done_valid ? 1'b0 : odd_beat_reg;
-  wire [QL-1:0] beat_pairs = rd_done_valid ? {QL{1'b0}} : pairs_reg;
+  wire beat_next = rd_done_valid && !rd_data_last;
+  wire [LL-1:0] beat_entry = beat_next ? list_next : list_head_reg;
+  wire beat_second = beat_next ? 1'b0 : odd_beat_reg;
+  wire [QL-1:0] beat_pairs = beat_next ? {QL{1'b0}} : pairs_reg;
   wire [TW-1:0] beat_target = list_target_reg[beat_entry*TW+:TW];
   wire [QL-1:0] beat_slot = list_slot_reg[beat_entry*QL+:QL] + beat_pairs;
-
-  // The entry count comes from rd_done_count, so the last-beat mark adds nothing
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_last = rd_data_last;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // retry tick, wakes and flushes
   reg [`CPG_PRED_RETRY_LOG2-1:0] retry_reg;
   wire retry_tick = (retry_reg == {`CPG_PRED_RETRY_LOG2{1'b1}});
-  wire [NT-1:0] woken = (tail_wake_valid ? decode(
-      tail_wake_target
-  ) : {NT{1'b0}}) | (flush_valid ? decode(
-      flush_target
-  ) : {NT{1'b0}});
+  wire [NT-1:0] wake_bits = tail_wake_valid ? decode(tail_wake_target) : {NT{1'b0}};
+  wire [NT-1:0] flush_bits = flush_valid ? decode(flush_target) : {NT{1'b0}};
+  wire [NT-1:0] rest_keep = target_enable & {NT{!retry_tick}} & ~wake_bits & ~flush_bits;
   wire [NT-1:0] rest_set = (rd_done_valid && head_rests) ? decode(head_target) : {NT{1'b0}};
   wire [NT-1:0] set_in_flight = take_offer ? decode(offer_target_reg) : {NT{1'b0}};
   wire [NT-1:0] clear_in_flight = retire_reg ? decode(commit_target) : {NT{1'b0}};
@@ -286,13 +281,12 @@ module cpg_pred_fetch #(
       commit_count      <= {CW{1'b0}};
       error_pulse       <= 1'b0;
     end else begin
-      ram_wr_en    <= 1'b0;
       retire_reg   <= 1'b0;
       commit_valid <= 1'b0;
       error_pulse  <= 1'b0;
       retry_reg    <= retry_reg + 1'b1;
 
-      resting_reg <= (resting_reg & target_enable & {NT{!retry_tick}} & ~woken) | rest_set;
+      resting_reg   <= (resting_reg & rest_keep) | rest_set;
       in_flight_reg <= (in_flight_reg & ~clear_in_flight) | set_in_flight;
 
       // new request
@@ -329,18 +323,16 @@ module cpg_pred_fetch #(
       list_count_reg <= list_count_reg + {{LL{1'b0}}, issue_taken} - {{LL{1'b0}}, rd_done_valid};
 
       // beats, two to a segment
-      if (rd_data_valid) begin
+      if (rd_done_valid) begin
+        odd_beat_reg <= beat_next && rd_data_valid;
+        pairs_reg    <= {QL{1'b0}};
+      end else if (rd_data_valid) begin
         odd_beat_reg <= !beat_second;
         if (beat_second) begin
           pairs_reg <= beat_pairs + 1'b1;
-          ram_wr_en <= 1'b1;
-        end else begin
-          pairs_reg <= beat_pairs;
         end
-      end else if (rd_done_valid) begin
-        odd_beat_reg <= 1'b0;
-        pairs_reg    <= {QL{1'b0}};
       end
+      ram_wr_en <= rd_data_valid && beat_second;
 
       // done, and the commit a cycle later
       if (rd_done_valid) begin

@@ -69,10 +69,11 @@ request has been taken and fewer than four are in flight, so the unit can ask
 for a new request every three cycles. Each request asks for as many entries as
 the queue has room for (``rd_req_count`` is 1 to 4) from ring ``t``.
 
-The reader answers the requests in the order it took them. We expect every
-request to end with its done after its last beat, and the beats of the next
-request to follow that done or to start in the same cycle, so a beat in the
-cycle of a done belongs to the next request. The entries are written behind the
+The reader answers the requests in the order it took them. Every request ends
+with its done, after its last beat or in the same cycle, and the beats of the
+next request may start in the cycle of that done. So a beat in the cycle of a
+done is the request's own last beat if it carries ``rd_data_last``, and the
+next request's first beat otherwise. The entries are written behind the
 queue's entries as they arrive, and they join the queue only when the request's
 done comes without an error, one cycle after the done.
 

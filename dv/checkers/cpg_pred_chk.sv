@@ -70,7 +70,8 @@ module cpg_pred_chk #(
   bit         ring_open;
   bit         too_many;
 
-  // beats of the oldest request, counting one that comes with its done for the next
+  // beats of the oldest request; a beat with a done is the request's last beat
+  // if it carries the mark, and otherwise the next request's first
   always @(posedge clk) begin
     rd_was_waiting <= rst_n && rd_req_valid && !rd_req_ready;
     rd_last_ring   <= rd_req_ring;
@@ -87,7 +88,7 @@ module cpg_pred_chk #(
       open_size <= open_size + int'(rd_req_valid && rd_req_ready) - int'(rd_done_valid);
       if (rd_done_valid) begin
         open_head <= (open_head + 1) % LIST;
-        rd_beats  <= int'(rd_data_valid);
+        rd_beats  <= int'(rd_data_valid && !rd_data_last);
       end else if (rd_data_valid) begin
         rd_beats <= rd_beats + 1;
       end
@@ -126,12 +127,13 @@ module cpg_pred_chk #(
 
   read_data_in_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_data_valid |-> open_size > int'(rd_done_valid))
+      rd_data_valid |-> open_size > int'(rd_done_valid && !rd_data_last))
   else $error("DMA read beat outside a request");
 
   read_done_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_done_valid |-> rd_done_count <= open_count[open_head] && rd_beats == 2 * rd_done_count)
+      rd_done_valid |-> rd_done_count <= open_count[open_head] &&
+          rd_beats + int'(rd_data_valid && rd_data_last) == 2 * rd_done_count)
   else
     $error(
         "DMA read done with %0d entries, %0d beats, %0d asked",
@@ -142,7 +144,7 @@ module cpg_pred_chk #(
 
   read_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_data_valid && rd_data_last && !rd_done_valid |-> rd_beats % 2 == 1)
+      rd_data_valid && rd_data_last |-> rd_beats % 2 == 1)
   else $error("last beat in the middle of an entry");
 
   // flushes: one at a time, the ring move only when no request of the target

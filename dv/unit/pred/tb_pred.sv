@@ -31,6 +31,7 @@ module tb_pred #(
   int                 read_latency;
   int                 flush_per_mille;
   int                 wake_pct;
+  int                 done_with_last_pct;
   int                 cycles;
   int                 errors;
 
@@ -180,6 +181,7 @@ module tb_pred #(
   int                 max_open;
   bit                 in_reset;
   int                 beats_at_done;
+  int                 dones_with_last;
 
   // a request whose done is in the next cycle, then its commit
   bit                 ending_due;
@@ -537,6 +539,11 @@ module tb_pred #(
     if (read_beat[i] == 2 * read_count[i]) begin
       read_phase[i] = READ_DONE;
       read_wait[i]  = $urandom_range(1, 4);
+      // the done may also come with the last beat
+      if ($urandom_range(0, 99) < done_with_last_pct) begin
+        send_done(i);
+        dones_with_last++;
+      end
     end
   endtask
 
@@ -944,8 +951,10 @@ module tb_pred #(
         pops_together, pop_meets_commit, double_pops);
     $display("         %0d flushes (%0d cut short), %0d segments trimmed, %0d moved requests",
              flushes, flushes_broken, trimmed, moved_requests);
-    $display("         at most %0d requests in flight, %0d beats with a done", max_open,
-             beats_at_done);
+    $display(
+        "         at most %0d requests in flight, %0d beats with a done, %0d last beats with it",
+        max_open, beats_at_done, dones_with_last);
+    if (done_with_last_pct > 0 && dones_with_last == 0) fail("no done with its last beat");
     if (lookups_present < 200 || entries_taken < 100) fail("too little traffic");
     if (pops_together == 0 || pop_meets_commit == 0) fail("pop cases not reached");
     if (error_pct > 0 && fetch_errors == 0) fail("no error injected");
@@ -1432,6 +1441,7 @@ module tb_pred #(
     last_wait_cycle = 0;
     max_open = 0;
     beats_at_done = 0;
+    dones_with_last = 0;
     skip_stall = 0;
     flushes = 0;
     flushes_broken = 0;
@@ -1470,6 +1480,7 @@ module tb_pred #(
     if (!$value$plusargs("read_latency=%d", read_latency)) read_latency = 0;
     if (!$value$plusargs("flush_per_mille=%d", flush_per_mille)) flush_per_mille = 0;
     if (!$value$plusargs("wake_pct=%d", wake_pct)) wake_pct = 0;
+    if (!$value$plusargs("done_with_last_pct=%d", done_with_last_pct)) done_with_last_pct = 0;
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
