@@ -2,8 +2,8 @@
 //
 // The AXI4-Lite slave serves the global registers and the ring table here and
 // forwards the other regions to the units. The ring table is shared by the
-// slave and the two DMA engines, which move ring entries over the 128-bit AXI4
-// master with ID 0 in both directions.
+// slave, the two DMA engines and the ring move of cpg_pred. The engines move
+// ring entries over the 128-bit AXI4 master with ID 0 in both directions.
 `include "cpg_defs.vh"
 `include "cpg_bus_defs.vh"
 
@@ -104,7 +104,16 @@ module cpg_bus #(
     output [                `CPG_NUM_WR_CLIENTS-1:0] wr_data_ready,
     input  [`CPG_NUM_WR_CLIENTS*`CPG_AXI_DATA_W-1:0] wr_data,
     output [                `CPG_NUM_WR_CLIENTS-1:0] wr_done_valid,
-    output [                `CPG_NUM_WR_CLIENTS-1:0] wr_done_error
+    output [                `CPG_NUM_WR_CLIENTS-1:0] wr_done_error,
+
+    // ring move
+    input                    skip_req_valid,
+    output                   skip_req_ready,
+    input  [`CPG_RING_W-1:0] skip_req_ring,
+
+    // prediction ring TAIL written
+    output       tail_wake_valid,
+    output [5:0] tail_wake_target
 );
 
   localparam AW = `CPG_BEAT_ADDR_W;
@@ -171,6 +180,7 @@ module cpg_bus #(
   wire [      `CPG_TRES_W-1:0] tbl_wr_res_status;
   wire [               AW-1:0] tbl_wr_res_addr;
 
+  wire                         skip_ready;
   wire                         commit_done;
   wire                         ring_stop_valid;
   wire                         ring_clear_valid;
@@ -285,6 +295,11 @@ module cpg_bus #(
       .wr_res_valid       (tbl_wr_res_valid),
       .wr_res_status      (tbl_wr_res_status),
       .wr_res_addr        (tbl_wr_res_addr),
+      .skip_op_valid      (skip_req_valid),
+      .skip_op_ready      (skip_ready),
+      .skip_op_ring       (skip_req_ring),
+      .tail_wake_valid    (tail_wake_valid),
+      .tail_wake_target   (tail_wake_target),
       .commit_done        (commit_done),
       .ring_stop_valid    (ring_stop_valid),
       .ring_clear_valid   (ring_clear_valid),
@@ -379,6 +394,7 @@ module cpg_bus #(
   assign m_axi_bready   = rst_n;
   assign m_axi_arvalid  = ar_valid & rst_n;
   assign m_axi_rready   = rst_n;
+  assign skip_req_ready = skip_ready & rst_n;
 
   // fixed burst attributes
   assign m_axi_awid     = {`CPG_AXI_ID_W{1'b0}};

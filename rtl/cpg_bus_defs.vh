@@ -31,7 +31,7 @@
 `define CPG_RREG_STATUS 3'd6
 
 // ring-table RAM word
-`define CPG_RWORD_W 89
+`define CPG_RWORD_W 90
 `define CPG_RWORD_BASE 35:0
 `define CPG_RWORD_SIZE 51:36
 `define CPG_RWORD_HEAD 67:52
@@ -40,9 +40,15 @@
 `define CPG_RWORD_STOPPED 85
 `define CPG_RWORD_RESP 87:86
 `define CPG_RWORD_BUSY 88
+// HEAD was moved while a read was in flight, so its commit keeps HEAD
+`define CPG_RWORD_MOVED 89
 
 `define CPG_RING_PTR_W 16
 `define CPG_BEAT_ADDR_W 36
+
+// read requests in flight per client
+`define CPG_RD_DEPTH 4
+`define CPG_RD_SLOT_W 2
 
 // table operations
 `define CPG_TOP_W 3
@@ -52,6 +58,7 @@
 `define CPG_TOP_RD_COMMIT 3'd3
 `define CPG_TOP_WR_LOOKUP 3'd4
 `define CPG_TOP_WR_COMMIT 3'd5
+`define CPG_TOP_SKIP 3'd6
 
 // lookup outcomes
 `define CPG_TRES_W 2

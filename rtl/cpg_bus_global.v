@@ -30,6 +30,7 @@ module cpg_bus_global #(
   localparam NUM_LANES = L5_EN ? 4 : 2;
   localparam IW = `CPG_IRQ_W;
   localparam DW = `CPG_REG_DATA_W;
+  localparam NUM_OUT = `CPG_NUM_OUT_RINGS;
 
   localparam [7:0] CHANNELS_FIELD = NUM_CH;
   localparam [7:0] TARGETS_FIELD = NT;
@@ -40,26 +41,26 @@ module cpg_bus_global #(
     7'd0, L5_FIELD, SLOTS_FIELD, LANES_FIELD, TARGETS_FIELD, CHANNELS_FIELD
   };
 
-  reg  [DW-1:0] scratch_reg;
-  reg  [IW-1:0] status_reg;
-  reg  [IW-1:0] enable_reg;
-  reg  [NT-1:0] pred_error_reg;
-  reg  [NT-1:0] assist_error_reg;
-  reg  [   3:0] out_error_reg;
+  reg  [     DW-1:0] scratch_reg;
+  reg  [     IW-1:0] status_reg;
+  reg  [     IW-1:0] enable_reg;
+  reg  [     NT-1:0] pred_error_reg;
+  reg  [     NT-1:0] assist_error_reg;
+  reg  [NUM_OUT-1:0] out_error_reg;
 
-  wire [  63:0] pred_map;
-  wire [  63:0] assist_map;
-  wire [ 159:0] error_map;
-  wire          write_scratch;
-  wire          write_status;
-  wire          write_enable;
-  wire [IW-1:0] events;
-  wire [IW-1:0] status_next;
-  wire [IW-1:0] enable_next;
+  wire [       63:0] pred_map;
+  wire [       63:0] assist_map;
+  wire [      159:0] error_map;
+  wire               write_scratch;
+  wire               write_status;
+  wire               write_enable;
+  wire [     IW-1:0] events;
+  wire [     IW-1:0] status_next;
+  wire [     IW-1:0] enable_next;
 
   assign pred_map   = {{(64 - NT) {1'b0}}, pred_error_reg};
   assign assist_map = {{(64 - NT) {1'b0}}, assist_error_reg};
-  assign error_map  = {28'd0, out_error_reg, assist_map, pred_map};
+  assign error_map  = {{(32 - NUM_OUT) {1'b0}}, out_error_reg, assist_map, pred_map};
 
   // register reads and write checks
   always @(*) begin
@@ -164,7 +165,7 @@ module cpg_bus_global #(
       end
     end
 
-    for (g = 0; g < 4; g = g + 1) begin : g_output_error
+    for (g = 0; g < NUM_OUT; g = g + 1) begin : g_output_error
       localparam [7:0] OUT_ID = 128 + g;
 
       always @(posedge clk) begin

@@ -1,11 +1,14 @@
 // DMA reader of cpg_bus.
 //
 // Client requests are taken round-robin through a table lookup, which returns
-// the entry count and the address range and marks the ring busy. Taken
-// requests queue for the address generator, which cuts each one into bursts at
-// 16 beats, 4 KB boundaries and the ring's end. Read data comes back in burst
-// order on one ID, so a small FIFO of issued bursts routes each beat to its
-// client, and the last beat of a request queues its commit to the table.
+// the entry count and the address range and marks the ring busy. Each client
+// may have four requests in flight, and every answered request holds one of
+// the client's four slots until its done has been sent, so dones leave in
+// request order. Taken requests queue for the address generator, which cuts
+// each one into bursts at 16 beats, 4 KB boundaries and the ring's end. Read
+// data comes back in burst order on one ID, so a small FIFO of issued bursts
+// routes each beat to its client and slot, and the last beat of a request
+// queues its commit to the table.
 `include "cpg_defs.vh"
 `include "cpg_bus_defs.vh"
 
@@ -55,31 +58,45 @@ module cpg_bus_rd (
 
   localparam NC = `CPG_NUM_RD_CLIENTS;
   localparam CW = 2;
+  localparam SW = `CPG_RD_SLOT_W;
+  localparam QW = CW + SW;
+  localparam NQ = NC << SW;
   localparam RW = `CPG_RING_W;
   localparam NW = `CPG_RD_COUNT_W;
   localparam AW = `CPG_BEAT_ADDR_W;
-  localparam ISSUE_W = CW + AW + 6 + 6 + AW;
-  localparam TRACK_W = CW + 1;
+  localparam ISSUE_W = QW + AW + 6 + 6 + AW;
+  localparam TRACK_W = QW + 1;
+  localparam [SW:0] DEPTH = `CPG_RD_DEPTH;
 
   // per-client state
-  reg  [     NC-1:0] client_busy_reg;
+  reg  [     NC-1:0] asking_reg;
   reg  [     NC-1:0] wait_reg;
-  reg  [     NC-1:0] zero_done_reg;
-  reg  [     RW-1:0] ctx_ring_reg    [0:NC-1];
-  reg  [     NW-1:0] ctx_count_reg   [0:NC-1];
-  reg  [     NC-1:0] ctx_error_reg;
-  reg  [        1:0] ctx_resp_reg    [0:NC-1];
-  reg  [     NW-1:0] done_count_reg  [0:NC-1];
+  reg  [       SW:0] used_reg       [0:NC-1];
+  reg  [     SW-1:0] alloc_reg      [0:NC-1];
+  reg  [     SW-1:0] oldest_reg     [0:NC-1];
+  reg  [     NW-1:0] done_count_reg [0:NC-1];
+
+  // per-slot state, slot {client, index}
+  reg  [     NQ-1:0] slot_done_reg;
+  reg  [     NQ-1:0] slot_error_reg;
+  reg  [     RW-1:0] slot_ring_reg  [0:NQ-1];
+  reg  [     NW-1:0] slot_count_reg [0:NQ-1];
+  reg  [        1:0] slot_resp_reg  [0:NQ-1];
 
   // table port
   wire               port_free;
+  wire [     QW-1:0] port_slot;
   wire [     CW-1:0] port_client;
   wire [        1:0] commit_resp;
+  // only the client part of the last slot looked up matters
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     QW-1:0] last_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [     CW-1:0] last_client;
 
   // address generator
   reg                gen_active_reg;
-  reg  [     CW-1:0] gen_client_reg;
+  reg  [     QW-1:0] gen_slot_reg;
   reg  [     AW-1:0] gen_addr_reg;
   reg  [        5:0] gen_rem_reg;
   reg  [        5:0] gen_second_reg;
@@ -89,6 +106,7 @@ module cpg_bus_rd (
   wire               issue_push;
   wire               issue_valid;
   wire               issue_pop;
+  wire               issue_ready;
   wire [ISSUE_W-1:0] issue_in;
   wire [ISSUE_W-1:0] issue_out;
   wire               track_ready;
@@ -97,24 +115,25 @@ module cpg_bus_rd (
   wire               track_valid;
   wire               r_take;
   wire [TRACK_W-1:0] track_out;
+  wire [     QW-1:0] r_slot;
+  wire [     CW-1:0] r_client;
   wire               track_pop;
   wire               commit_push;
   wire               commit_valid;
   wire               commit_pop;
-  wire [     CW-1:0] commit_client;
+  wire [     QW-1:0] commit_slot;
 
-  // The issue and commit queues hold one entry per client at most, so they
-  // never fill, and no queue level is needed.
+  // The commit queue holds one entry per slot at most, so it never fills, and
+  // the issue queue is kept from filling by holding lookups back.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire               issue_ready;
   wire [        2:0] issue_count;
   wire [        2:0] track_count;
   wire               commit_ready;
-  wire [        2:0] commit_count;
+  wire [       QW:0] commit_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // lookup choice
-  wire [     NC-1:0] eligible;
+  reg  [     NC-1:0] eligible;
   reg                pick_valid;
   reg  [     CW-1:0] pick;
 
@@ -127,10 +146,17 @@ module cpg_bus_rd (
     end
   endgenerate
 
-  assign eligible = rd_req_valid & ~client_busy_reg & ~wait_reg & ~rd_req_ready;
+  always @(*) begin
+    for (i = 0; i < NC; i = i + 1) begin
+      eligible[i] = rd_req_valid[i] & ~asking_reg[i] & ~wait_reg[i] & ~rd_req_ready[i] &
+          (used_reg[i] != DEPTH);
+    end
+  end
 
   // round-robin after the last client served
   reg [CW-1:0] candidate;
+
+  assign last_client = last_slot[QW-1-:CW];
 
   always @(*) begin
     pick_valid = 1'b0;
@@ -138,7 +164,7 @@ module cpg_bus_rd (
     candidate  = last_client;
     for (i = NC; i >= 1; i = i - 1) begin
       candidate = last_client + i[CW-1:0];
-      if (eligible[candidate]) begin
+      if (eligible[candidate] && issue_ready) begin
         pick_valid = 1'b1;
         pick       = candidate;
       end
@@ -146,117 +172,136 @@ module cpg_bus_rd (
   end
 
   // table port
-  assign commit_resp = ctx_error_reg[commit_client] ? ctx_resp_reg[commit_client] :
+  assign commit_resp = slot_error_reg[commit_slot] ? slot_resp_reg[commit_slot] :
       `CPG_AXI_RESP_OKAY;
+  assign port_client = port_slot[QW-1-:CW];
 
   cpg_bus_ring_port #(
-      .CW(CW),
+      .CW(QW),
       .RW(RW),
       .SW(NW)
   ) u_port (
       .clk          (clk),
       .rst_n        (rst_n),
       .pick_valid   (pick_valid),
-      .pick         (pick),
+      .pick         ({pick, alloc_reg[pick]}),
       .pick_ring    (rd_req_ring[pick*RW+:RW]),
       .pick_size    (rd_req_count[pick*NW+:NW]),
       .commit_valid (commit_valid),
-      .commit_client(commit_client),
-      .commit_ring  (ctx_ring_reg[commit_client]),
-      .commit_size  (ctx_count_reg[commit_client]),
+      .commit_client(commit_slot),
+      .commit_ring  (slot_ring_reg[commit_slot]),
+      .commit_size  (slot_count_reg[commit_slot]),
       .commit_resp  (commit_resp),
       .commit_pop   (commit_pop),
       .free         (port_free),
-      .last_client  (last_client),
+      .last_client  (last_slot),
       .op_valid     (op_valid),
       .op_ready     (op_ready),
       .op_commit    (op_commit),
-      .op_client    (port_client),
+      .op_client    (port_slot),
       .op_ring      (op_ring),
       .op_size      (op_count),
       .op_resp      (op_resp),
       .res_valid    (res_valid)
   );
 
-  // client handshakes and completions
-  assign issue_push = res_valid & ~op_commit & (res_status == `CPG_TRES_TAKEN);
-  assign issue_in   = {port_client, res_addr, res_first_beats, res_second_beats, res_base};
+  // client handshakes, slots and dones
+  wire lookup_res = res_valid & ~op_commit;
+  wire answered = lookup_res & (res_status != `CPG_TRES_BUSY);
+  wire taken = lookup_res & (res_status == `CPG_TRES_TAKEN);
+
+  assign issue_push = taken;
+  assign issue_in   = {port_slot, res_addr, res_first_beats, res_second_beats, res_base};
+
+  reg [NC-1:0] deliver;
+  reg [QW-1:0] oldest_slot[0:NC-1];
+
+  always @(*) begin
+    for (i = 0; i < NC; i = i + 1) begin
+      oldest_slot[i] = {i[CW-1:0], oldest_reg[i]};
+      deliver[i]     = (used_reg[i] != {(SW + 1) {1'b0}}) & slot_done_reg[oldest_slot[i]];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      client_busy_reg <= {NC{1'b0}};
-      wait_reg        <= {NC{1'b0}};
-      zero_done_reg   <= {NC{1'b0}};
-      rd_req_ready    <= {NC{1'b0}};
-      rd_done_valid   <= {NC{1'b0}};
-      ctx_error_reg   <= {NC{1'b0}};
+      asking_reg     <= {NC{1'b0}};
+      wait_reg       <= {NC{1'b0}};
+      rd_req_ready   <= {NC{1'b0}};
+      rd_done_valid  <= {NC{1'b0}};
+      slot_done_reg  <= {NQ{1'b0}};
+      slot_error_reg <= {NQ{1'b0}};
+      for (i = 0; i < NC; i = i + 1) begin
+        used_reg[i]   <= {(SW + 1) {1'b0}};
+        alloc_reg[i]  <= {SW{1'b0}};
+        oldest_reg[i] <= {SW{1'b0}};
+      end
     end else begin
       rd_req_ready  <= {NC{1'b0}};
-      rd_done_valid <= zero_done_reg;
-      zero_done_reg <= {NC{1'b0}};
+      rd_done_valid <= deliver;
 
       if (commit_done) begin
         wait_reg <= {NC{1'b0}};
       end
 
       if (port_free && !commit_valid && pick_valid) begin
-        client_busy_reg[pick] <= 1'b1;
+        asking_reg[pick] <= 1'b1;
       end
 
-      if (res_valid && !op_commit) begin
-        case (res_status)
-          `CPG_TRES_BUSY: begin
-            client_busy_reg[port_client] <= 1'b0;
-            wait_reg[port_client]        <= 1'b1;
-          end
-          `CPG_TRES_TAKEN: begin
-            rd_req_ready[port_client] <= 1'b1;
-          end
-          default: begin
-            rd_req_ready[port_client]  <= 1'b1;
-            zero_done_reg[port_client] <= 1'b1;
-          end
-        endcase
-      end
-
-      for (i = 0; i < NC; i = i + 1) begin
-        if (zero_done_reg[i]) begin
-          client_busy_reg[i] <= 1'b0;
+      if (lookup_res) begin
+        asking_reg[port_client] <= 1'b0;
+        if (res_status == `CPG_TRES_BUSY) begin
+          wait_reg[port_client] <= 1'b1;
+        end else begin
+          rd_req_ready[port_client] <= 1'b1;
+          alloc_reg[port_client]    <= alloc_reg[port_client] + 1'b1;
+          slot_done_reg[port_slot]  <= ~taken;
+          slot_error_reg[port_slot] <= res_error;
         end
       end
 
       if (res_valid && op_commit) begin
-        rd_done_valid[port_client]   <= 1'b1;
-        client_busy_reg[port_client] <= 1'b0;
-        ctx_error_reg[port_client]   <= 1'b0;
+        slot_done_reg[port_slot] <= 1'b1;
+      end
+
+      for (i = 0; i < NC; i = i + 1) begin
+        if (deliver[i]) begin
+          oldest_reg[i] <= oldest_reg[i] + 1'b1;
+          slot_done_reg[oldest_slot[i]] <= 1'b0;
+        end
+        if (answered && port_client == i[CW-1:0] && !deliver[i]) begin
+          used_reg[i] <= used_reg[i] + 1'b1;
+        end else if (deliver[i] && !(answered && port_client == i[CW-1:0])) begin
+          used_reg[i] <= used_reg[i] - 1'b1;
+        end
       end
 
       // first error response of a request
       if (r_take && r_resp[1]) begin
-        ctx_error_reg[track_out[TRACK_W-1:1]] <= 1'b1;
+        slot_error_reg[r_slot] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (res_valid && !op_commit) begin
-      ctx_ring_reg[port_client]   <= op_ring;
-      ctx_count_reg[port_client]  <= res_count;
-      done_count_reg[port_client] <= {NW{1'b0}};
-      rd_done_error[port_client]  <= res_error;
+    if (answered) begin
+      slot_ring_reg[port_slot]  <= op_ring;
+      slot_count_reg[port_slot] <= res_count;
     end
-    if (res_valid && op_commit) begin
-      done_count_reg[port_client] <= ctx_count_reg[port_client];
-      rd_done_error[port_client]  <= ctx_error_reg[port_client];
+    if (r_take && r_resp[1] && !slot_error_reg[r_slot]) begin
+      slot_resp_reg[r_slot] <= r_resp;
     end
-    if (r_take && r_resp[1] && !ctx_error_reg[track_out[TRACK_W-1:1]]) begin
-      ctx_resp_reg[track_out[TRACK_W-1:1]] <= r_resp;
+    for (i = 0; i < NC; i = i + 1) begin
+      if (deliver[i]) begin
+        done_count_reg[i] <= slot_count_reg[oldest_slot[i]];
+        rd_done_error[i]  <= slot_error_reg[oldest_slot[i]];
+      end
     end
   end
 
   cpg_fifo_sync #(
       .WIDTH  (ISSUE_W),
-      .DEPTH  (NC),
+      .DEPTH  (4),
       .COUNT_W(3)
   ) u_issue (
       .clk    (clk),
@@ -288,7 +333,7 @@ module cpg_bus_rd (
   assign part_end      = ({1'b0, len} == gen_rem_reg);
   assign issue_pop     = ~gen_active_reg & issue_valid;
   assign track_push    = ar_load;
-  assign track_in      = {gen_client_reg, part_end & (gen_second_reg == 6'd0)};
+  assign track_in      = {gen_slot_reg, part_end & (gen_second_reg == 6'd0)};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -310,7 +355,7 @@ module cpg_bus_rd (
 
   always @(posedge clk) begin
     if (issue_pop) begin
-      {gen_client_reg, gen_addr_reg, gen_rem_reg, gen_second_reg, gen_base_reg} <= issue_out;
+      {gen_slot_reg, gen_addr_reg, gen_rem_reg, gen_second_reg, gen_base_reg} <= issue_out;
     end else if (ar_load) begin
       if (part_end) begin
         gen_addr_reg   <= gen_base_reg;
@@ -345,6 +390,8 @@ module cpg_bus_rd (
   );
 
   assign r_take      = r_valid & track_valid;
+  assign r_slot      = track_out[TRACK_W-1:1];
+  assign r_client    = r_slot[QW-1-:CW];
   assign track_pop   = r_take & r_last;
   assign commit_push = r_take & r_last & track_out[0];
 
@@ -357,8 +404,8 @@ module cpg_bus_rd (
       rd_data_valid <= {NC{1'b0}};
       rd_data_last  <= {NC{1'b0}};
       if (r_take) begin
-        rd_data_valid[track_out[TRACK_W-1:1]] <= 1'b1;
-        rd_data_last[track_out[TRACK_W-1:1]]  <= r_last & track_out[0];
+        rd_data_valid[r_client] <= 1'b1;
+        rd_data_last[r_client]  <= r_last & track_out[0];
       end
     end
   end
@@ -371,18 +418,18 @@ module cpg_bus_rd (
 
   // requests waiting for their table update
   cpg_fifo_sync #(
-      .WIDTH  (CW),
-      .DEPTH  (NC),
-      .COUNT_W(3)
+      .WIDTH  (QW),
+      .DEPTH  (NQ),
+      .COUNT_W(QW + 1)
   ) u_commit (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(commit_push),
       .s_ready(commit_ready),
-      .s_data (track_out[TRACK_W-1:1]),
+      .s_data (r_slot),
       .m_valid(commit_valid),
       .m_ready(commit_pop),
-      .m_data (commit_client),
+      .m_data (commit_slot),
       .count  (commit_count)
   );
 

@@ -1,8 +1,9 @@
 // Ring table of cpg_bus.
 //
 // One entry per ring sits in a single-port RAM and every access is an atomic
-// read-modify-write: the register slave, the DMA reader and the DMA writer ask
-// for operations, and we grant them round-robin, one at a time. An operation
+// read-modify-write: the register slave, the DMA reader, the DMA writer and
+// the ring move of cpg_pred ask for operations, and we grant them round-robin,
+// one at a time. An operation
 // reads the entry, spends two cycles on pointer arithmetic and checks, then
 // writes the entry back and returns its result to the port that asked. After
 // reset a sweep writes every entry to zero before the first grant.
@@ -53,6 +54,15 @@ module cpg_bus_ring #(
     output reg [     `CPG_TRES_W-1:0] wr_res_status,
     output reg [`CPG_BEAT_ADDR_W-1:0] wr_res_addr,
 
+    // ring move
+    input                    skip_op_valid,
+    output                   skip_op_ready,
+    input  [`CPG_RING_W-1:0] skip_op_ring,
+
+    // TAIL written on a prediction ring
+    output reg       tail_wake_valid,
+    output reg [5:0] tail_wake_target,
+
     // table events
     output reg                   commit_done,
     output reg                   ring_stop_valid,
@@ -62,7 +72,8 @@ module cpg_bus_ring #(
 
   localparam NT = L5_EN ? 38 : 26;
   localparam NUM_CH = L5_EN ? 36 : 24;
-  localparam NUM_RINGS = 2 * NT + 4;
+  localparam NUM_OUT = `CPG_NUM_OUT_RINGS;
+  localparam NUM_RINGS = 2 * NT + NUM_OUT;
   localparam INDEX_W = L5_EN ? 7 : 6;
   localparam TABLE_DEPTH = 1 << INDEX_W;
   localparam MEAS_BEATS = `CPG_MEAS_HEADER_BEATS + `CPG_MEAS_ENTRY_BEATS * NUM_CH;
@@ -79,15 +90,24 @@ module cpg_bus_ring #(
   localparam [BEATS_W-1:0] MEAS_BEATS_W = MEAS_BEATS;
   localparam [BEATS_W-1:0] RESULT_BEATS_W = `CPG_ACQ_RESULT_BEATS;
   localparam [BEATS_W-1:0] MAP_BEATS_W = `CPG_ACQ_MAP_BEATS;
+  localparam [BEATS_W-1:0] DREC_BEATS_W = `CPG_DREC_BEATS;
+  localparam [5:0] NUM_OUT_ID = NUM_OUT;
   localparam [OFFSET_W-1:0] MEAS_BEATS_O = MEAS_BEATS;
 
   localparam KIND_PRED = 2'd0;
   localparam KIND_ASSIST = 2'd1;
   localparam KIND_OUT = 2'd2;
 
+  localparam NUM_SRC = 4;
   localparam SRC_REG = 2'd0;
   localparam SRC_RD = 2'd1;
   localparam SRC_WR = 2'd2;
+  localparam SRC_SKIP = 2'd3;
+
+  // output ring numbers (ring id - 128)
+  localparam OUT_MEAS = 3'd0;
+  localparam OUT_RESULT = 3'd1;
+  localparam OUT_DISC = 3'd4;
 
   // stage flags: RAM read, RAM data, arithmetic, decision, write-back
   localparam ST_READ = 0;
@@ -110,7 +130,7 @@ module cpg_bus_ring #(
   reg  [                1:0] op_resp_reg;
   reg                        op_ring_ok_reg;
   reg  [                1:0] op_kind_reg;
-  reg  [                1:0] op_out_reg;
+  reg  [                2:0] op_out_reg;
   reg  [        INDEX_W-1:0] op_index_reg;
 
   reg  [         WORD_W-1:0] word_reg;
@@ -142,10 +162,11 @@ module cpg_bus_ring #(
   reg  [                5:0] res_second_reg;
   reg                        res_stop_reg;
   reg                        res_clear_reg;
+  reg                        tail_write_reg;
 
   wire                       idle;
-  wire [                2:0] request;
-  reg  [                2:0] grant;
+  wire [        NUM_SRC-1:0] request;
+  reg  [        NUM_SRC-1:0] grant;
   reg  [                1:0] grant_src;
 
   // granted operation, before decode
@@ -186,56 +207,30 @@ module cpg_bus_ring #(
 
   // arbitration
   assign idle         = ~sweep_reg & ~(|stage_reg[ST_DECIDE:ST_READ]);
-  assign request      = {wr_op_valid, rd_op_valid, reg_op_valid};
+  assign request      = {skip_op_valid, wr_op_valid, rd_op_valid, reg_op_valid};
+
+  // round-robin after the last source granted
+  reg [1:0] candidate;
+  integer k;
 
   always @(*) begin
-    grant     = 3'b000;
+    grant     = {NUM_SRC{1'b0}};
     grant_src = SRC_REG;
-    if (idle) begin
-      case (last_src_reg)
-        SRC_REG: begin
-          if (request[SRC_RD]) begin
-            grant[SRC_RD] = 1'b1;
-            grant_src     = SRC_RD;
-          end else if (request[SRC_WR]) begin
-            grant[SRC_WR] = 1'b1;
-            grant_src     = SRC_WR;
-          end else if (request[SRC_REG]) begin
-            grant[SRC_REG] = 1'b1;
-            grant_src      = SRC_REG;
-          end
-        end
-        SRC_RD: begin
-          if (request[SRC_WR]) begin
-            grant[SRC_WR] = 1'b1;
-            grant_src     = SRC_WR;
-          end else if (request[SRC_REG]) begin
-            grant[SRC_REG] = 1'b1;
-            grant_src      = SRC_REG;
-          end else if (request[SRC_RD]) begin
-            grant[SRC_RD] = 1'b1;
-            grant_src     = SRC_RD;
-          end
-        end
-        default: begin
-          if (request[SRC_REG]) begin
-            grant[SRC_REG] = 1'b1;
-            grant_src      = SRC_REG;
-          end else if (request[SRC_RD]) begin
-            grant[SRC_RD] = 1'b1;
-            grant_src     = SRC_RD;
-          end else if (request[SRC_WR]) begin
-            grant[SRC_WR] = 1'b1;
-            grant_src     = SRC_WR;
-          end
-        end
-      endcase
+    candidate = last_src_reg;
+    for (k = NUM_SRC; k >= 1; k = k - 1) begin
+      candidate = last_src_reg + k[1:0];
+      if (idle && request[candidate]) begin
+        grant            = {NUM_SRC{1'b0}};
+        grant[candidate] = 1'b1;
+        grant_src        = candidate;
+      end
     end
   end
 
-  assign reg_op_ready = grant[SRC_REG];
-  assign rd_op_ready  = grant[SRC_RD];
-  assign wr_op_ready  = grant[SRC_WR];
+  assign reg_op_ready  = grant[SRC_REG];
+  assign rd_op_ready   = grant[SRC_RD];
+  assign wr_op_ready   = grant[SRC_WR];
+  assign skip_op_ready = grant[SRC_SKIP];
 
   // operation mux
   always @(*) begin
@@ -258,6 +253,12 @@ module cpg_bus_ring #(
         in_offset = {`CPG_RREG_W{1'b0}};
         in_arg    = {{(`CPG_REG_DATA_W - BEATS_W) {1'b0}}, wr_op_beats};
         in_resp   = wr_op_resp;
+      end
+      SRC_SKIP: begin
+        in_code   = `CPG_TOP_SKIP;
+        in_ring   = skip_op_ring;
+        in_offset = {`CPG_RREG_W{1'b0}};
+        in_arg    = {`CPG_REG_DATA_W{1'b0}};
       end
       default: begin
         in_code = reg_op_write ? `CPG_TOP_REG_WRITE : `CPG_TOP_REG_READ;
@@ -292,9 +293,9 @@ module cpg_bus_ring #(
         in_index   = NT_INDEX + ring_low;
       end
       2'd2: begin
-        in_ring_ok = (in_ring[5:2] == 4'd0);
+        in_ring_ok = (in_ring[5:0] < NUM_OUT_ID);
         in_kind    = KIND_OUT;
-        in_index   = OUT_INDEX + {{(INDEX_W - 2) {1'b0}}, in_ring[1:0]};
+        in_index   = OUT_INDEX + {{(INDEX_W - 3) {1'b0}}, in_ring[2:0]};
       end
       default: begin
         in_ring_ok = 1'b0;
@@ -308,7 +309,7 @@ module cpg_bus_ring #(
       stage_reg       <= 5'd0;
       sweep_reg       <= 1'b1;
       sweep_index_reg <= {INDEX_W{1'b0}};
-      last_src_reg    <= SRC_WR;
+      last_src_reg    <= SRC_SKIP;
     end else begin
       stage_reg <= {stage_reg[ST_DECIDE:ST_READ], |grant};
       if (|grant) begin
@@ -333,7 +334,7 @@ module cpg_bus_ring #(
       op_resp_reg    <= in_resp;
       op_ring_ok_reg <= in_ring_ok;
       op_kind_reg    <= in_kind;
-      op_out_reg     <= in_ring[1:0];
+      op_out_reg     <= in_ring[2:0];
       op_index_reg   <= in_index;
     end
   end
@@ -375,15 +376,16 @@ module cpg_bus_ring #(
       KIND_ASSIST: entry_offset = {{(OFFSET_W - PTR_W) {1'b0}}, entry_index};
       default: begin
         case (op_out_reg)
-          2'd0: entry_offset = {{(OFFSET_W - PTR_W) {1'b0}}, entry_index} * MEAS_BEATS_O;
-          2'd1: entry_offset = {{(OFFSET_W - PTR_W - 3) {1'b0}}, entry_index, 3'd0};
+          OUT_MEAS: entry_offset = {{(OFFSET_W - PTR_W) {1'b0}}, entry_index} * MEAS_BEATS_O;
+          OUT_RESULT, OUT_DISC: entry_offset = {{(OFFSET_W - PTR_W - 3) {1'b0}}, entry_index, 3'd0};
           default: entry_offset = {entry_index, 13'd0};
         endcase
       end
     endcase
     case (op_out_reg)
-      2'd0: entry_beats = MEAS_BEATS_W;
-      2'd1: entry_beats = RESULT_BEATS_W;
+      OUT_MEAS: entry_beats = MEAS_BEATS_W;
+      OUT_RESULT: entry_beats = RESULT_BEATS_W;
+      OUT_DISC: entry_beats = DREC_BEATS_W;
       default: entry_beats = MAP_BEATS_W;
     endcase
   end
@@ -527,6 +529,15 @@ module cpg_bus_ring #(
         end else if (word_enable && (take != 5'd0)) begin
           status_next = `CPG_TRES_TAKEN;
           word_next[`CPG_RWORD_BUSY] = 1'b1;
+          word_next[`CPG_RWORD_MOVED] = 1'b0;
+          write_next = 1'b1;
+        end
+      end
+
+      `CPG_TOP_SKIP: begin
+        if (input_ring) begin
+          word_next[`CPG_RWORD_HEAD] = word_tail;
+          word_next[`CPG_RWORD_MOVED] = word_busy;
           write_next = 1'b1;
         end
       end
@@ -548,6 +559,7 @@ module cpg_bus_ring #(
         // ring leaves the table alone, because its index can fall on the row
         // of another ring.
         word_next[`CPG_RWORD_BUSY] = 1'b0;
+        word_next[`CPG_RWORD_MOVED] = 1'b0;
         write_next = 1'b1;
         if (!op_ring_ok_reg) begin
           write_next = 1'b0;
@@ -557,7 +569,9 @@ module cpg_bus_ring #(
           word_next[`CPG_RWORD_RESP] = op_resp_reg;
           stop_next = 1'b1;
         end else if (op_code_reg == `CPG_TOP_RD_COMMIT) begin
-          word_next[`CPG_RWORD_HEAD] = head_next;
+          if (!word_reg[`CPG_RWORD_MOVED]) begin
+            word_next[`CPG_RWORD_HEAD] = head_next;
+          end
         end else begin
           word_next[`CPG_RWORD_TAIL] = tail_next;
         end
@@ -567,17 +581,19 @@ module cpg_bus_ring #(
 
   always @(posedge clk) begin
     if (stage_reg[ST_DECIDE]) begin
-      new_word_reg   <= word_next;
+      new_word_reg <= word_next;
       write_back_reg <= write_next;
-      res_error_reg  <= error_next;
-      res_rdata_reg  <= rdata_next;
+      res_error_reg <= error_next;
+      res_rdata_reg <= rdata_next;
       res_status_reg <= status_next;
-      res_count_reg  <= (status_next == `CPG_TRES_TAKEN) ? take : 5'd0;
-      res_addr_reg   <= word_base + {{(ADDR_W - OFFSET_W) {1'b0}}, offset_reg};
-      res_first_reg  <= (op_kind_reg == KIND_PRED) ? {first, 1'b0} : {1'b0, first};
+      res_count_reg <= (status_next == `CPG_TRES_TAKEN) ? take : 5'd0;
+      res_addr_reg <= word_base + {{(ADDR_W - OFFSET_W) {1'b0}}, offset_reg};
+      res_first_reg <= (op_kind_reg == KIND_PRED) ? {first, 1'b0} : {1'b0, first};
       res_second_reg <= (op_kind_reg == KIND_PRED) ? {second, 1'b0} : {1'b0, second};
-      res_stop_reg   <= stop_next;
-      res_clear_reg  <= clear_next;
+      res_stop_reg <= stop_next;
+      res_clear_reg <= clear_next;
+      tail_write_reg <= (op_code_reg == `CPG_TOP_REG_WRITE) && (op_offset_reg == `CPG_RREG_TAIL) &&
+          op_ring_ok_reg && (op_kind_reg == KIND_PRED);
     end
   end
 
@@ -590,6 +606,7 @@ module cpg_bus_ring #(
       commit_done      <= 1'b0;
       ring_stop_valid  <= 1'b0;
       ring_clear_valid <= 1'b0;
+      tail_wake_valid  <= 1'b0;
     end else begin
       reg_res_valid <= stage_reg[ST_WRITE] & (op_src_reg == SRC_REG);
       rd_res_valid <= stage_reg[ST_WRITE] & (op_src_reg == SRC_RD);
@@ -598,12 +615,14 @@ module cpg_bus_ring #(
           ((op_code_reg == `CPG_TOP_RD_COMMIT) | (op_code_reg == `CPG_TOP_WR_COMMIT));
       ring_stop_valid <= stage_reg[ST_WRITE] & res_stop_reg;
       ring_clear_valid <= stage_reg[ST_WRITE] & res_clear_reg;
+      tail_wake_valid <= stage_reg[ST_WRITE] & write_back_reg & tail_write_reg;
     end
   end
 
   always @(posedge clk) begin
     if (stage_reg[ST_WRITE]) begin
       ring_event_id       <= op_ring_reg;
+      tail_wake_target    <= op_ring_reg[5:0];
       reg_res_error       <= res_error_reg;
       reg_res_rdata       <= res_rdata_reg;
       rd_res_status       <= res_status_reg;

@@ -2,8 +2,8 @@
 //
 // A client's record is taken through a table lookup that checks for space and
 // reserves the entry at the tail. Taken records are cut into bursts, and the
-// address scheduler picks a record round-robin for every burst, so the two
-// clients interleave. Each burst queues its client and length for the data
+// address scheduler picks a record round-robin for every burst, so the
+// clients' records interleave and a short one never waits behind a whole map. Each burst queues its client and length for the data
 // path and for the response tracker, and the last response of a record queues
 // its commit to the table, which advances the tail or stops the ring.
 `include "cpg_defs.vh"
@@ -51,12 +51,13 @@ module cpg_bus_wr (
 );
 
   localparam NC = `CPG_NUM_WR_CLIENTS;
-  localparam CW = 1;
+  localparam CW = 2;
   localparam RW = `CPG_RING_W;
   localparam BW = `CPG_WR_BEATS_W;
   localparam AW = `CPG_BEAT_ADDR_W;
   localparam DW = `CPG_AXI_DATA_W;
   localparam ORDER_W = CW + 4;
+  localparam [CW-1:0] LAST_CLIENT = NC - 1;
   localparam TRACK_W = CW + 1;
 
   // per-client state
@@ -104,26 +105,39 @@ module cpg_bus_wr (
   wire               b_take;
 
   // The commit queue holds one entry per client at most, so it never fills.
+  // Its depth is rounded up to four.
   // The other queues are flow-controlled by their ready outputs alone.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        2:0] order_count;
   wire [        1:0] wbuf_count;
   wire [        2:0] track_count;
   wire               commit_ready;
-  wire [        1:0] commit_count;
+  wire [        2:0] commit_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign eligible = wr_req_valid & ~client_busy_reg & ~wait_reg & ~wr_req_ready;
 
   // round-robin after the last client served
+  function [CW-1:0] next_client;
+    input [CW-1:0] client;
+    begin
+      next_client = (client == LAST_CLIENT) ? {CW{1'b0}} : client + 1'b1;
+    end
+  endfunction
+
+  reg [CW-1:0] pick_candidate;
+  integer k;
+
   always @(*) begin
-    pick_valid = 1'b0;
-    pick       = last_client;
-    if (eligible[~last_client]) begin
-      pick_valid = 1'b1;
-      pick       = ~last_client;
-    end else if (eligible[last_client]) begin
-      pick_valid = 1'b1;
+    pick_valid     = 1'b0;
+    pick           = last_client;
+    pick_candidate = last_client;
+    for (k = 0; k < NC; k = k + 1) begin
+      pick_candidate = next_client(pick_candidate);
+      if (!pick_valid && eligible[pick_candidate]) begin
+        pick_valid = 1'b1;
+        pick       = pick_candidate;
+      end
     end
   end
 
@@ -173,14 +187,18 @@ module cpg_bus_wr (
   wire          aw_load;
   wire          record_end;
 
+  reg  [CW-1:0] burst_candidate;
+
   always @(*) begin
-    burst_valid  = 1'b0;
-    burst_client = last_burst_reg;
-    if (active_reg[~last_burst_reg]) begin
-      burst_valid  = 1'b1;
-      burst_client = ~last_burst_reg;
-    end else if (active_reg[last_burst_reg]) begin
-      burst_valid = 1'b1;
+    burst_valid     = 1'b0;
+    burst_client    = last_burst_reg;
+    burst_candidate = last_burst_reg;
+    for (k = 0; k < NC; k = k + 1) begin
+      burst_candidate = next_client(burst_candidate);
+      if (!burst_valid && active_reg[burst_candidate]) begin
+        burst_valid  = 1'b1;
+        burst_client = burst_candidate;
+      end
     end
   end
 
@@ -319,14 +337,14 @@ module cpg_bus_wr (
   );
 
   // write data
-  wire          w_client;
+  wire [CW-1:0] w_client;
   wire [   3:0] w_len;
   wire          w_buffer_ready;
   wire          w_push;
   wire          w_end;
   wire [DW-1:0] w_beat;
 
-  assign w_client = order_out[ORDER_W-1];
+  assign w_client = order_out[ORDER_W-1-:CW];
   assign w_len    = order_out[3:0];
   assign w_end    = (w_count_reg == w_len);
   assign w_beat   = wr_data[w_client*DW+:DW];
@@ -386,8 +404,8 @@ module cpg_bus_wr (
 
   cpg_fifo_sync #(
       .WIDTH  (CW),
-      .DEPTH  (NC),
-      .COUNT_W(2)
+      .DEPTH  (4),
+      .COUNT_W(3)
   ) u_commit (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -336,7 +336,7 @@
 `define CPG_RING_ACQ_RESULT 8'd129
 `define CPG_RING_ACQ_MAP0 8'd130
 `define CPG_RING_ACQ_MAP1 8'd131
-`define CPG_NUM_OUT_RINGS 4
+`define CPG_NUM_OUT_RINGS 5
 
 // entry sizes in 128-bit beats
 `define CPG_PRED_ENTRY_BEATS 2
@@ -363,7 +363,7 @@
 `define CPG_RD_COUNT_W 5
 
 // DMA write clients
-`define CPG_NUM_WR_CLIENTS 2
+`define CPG_NUM_WR_CLIENTS 3
 `define CPG_WR_MEAS 0
 `define CPG_WR_ACQ 1
 `define CPG_WR_BEATS_W 14

@@ -109,32 +109,64 @@ module cpg_bus_chk (
       wire [RW-1:0] ring = rd_req_ring[c*RW+:RW];
       wire [CW-1:0] count = rd_req_count[c*CW+:CW];
       wire [CW-1:0] done_count = rd_done_count[c*CW+:CW];
-      logic outstanding;
-      logic last_seen;
-      integer entry_beats;
-      integer beats_seen;
-      integer asked;
+
+      // Requests answered and not yet done, oldest first, and the beat groups
+      // (one per taken request, closed by its last beat) not yet matched to a
+      // done. A later request's beats may come before an earlier one's done.
+      integer entry_beats_q[$];
+      integer asked_q[$];
+      integer group_q[$];
+      integer beats_open;
+      integer outstanding;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          outstanding <= 1'b0;
-          last_seen   <= 1'b0;
-          beats_seen  <= 0;
+          entry_beats_q.delete();
+          asked_q.delete();
+          group_q.delete();
+          beats_open  = 0;
+          outstanding = 0;
         end else begin
-          if (rd_req_valid[c] && rd_req_ready[c]) begin
-            outstanding <= 1'b1;
-            last_seen   <= 1'b0;
-            beats_seen  <= 0;
-            entry_beats <= (ring[7:6] == 2'd0) ? `CPG_PRED_ENTRY_BEATS : `CPG_ASSIST_ENTRY_BEATS;
-            asked       <= (count > 16) ? 16 : int'(count);
-          end
           if (rd_data_valid[c]) begin
-            beats_seen <= beats_seen + 1;
-            if (rd_data_last[c]) last_seen <= 1'b1;
+            rd_data_expected :
+            assert (asked_q.size() > group_q.size())
+            else $error("read client %0d: data beat outside a request", c);
+            beats_open++;
+            if (rd_data_last[c]) begin
+              group_q.push_back(beats_open);
+              beats_open = 0;
+            end
           end
-          if (rd_done_valid[c]) outstanding <= 1'b0;
+          if (rd_done_valid[c]) begin
+            rd_done_expected :
+            assert (asked_q.size() > 0 && int'(done_count) <= asked_q[0] &&
+                    (done_count == 0 || (group_q.size() > 0 &&
+                     group_q[0] == int'(done_count) * entry_beats_q[0])))
+            else $error("read client %0d: done with %0d entries, no matching beats", c, done_count);
+            if (done_count == 0 && asked_q.size() == 1) begin
+              rd_refusal_empty :
+              assert (group_q.size() == 0 && beats_open == 0)
+              else $error("read client %0d: beats for a refused request", c);
+            end
+            if (done_count != 0 && group_q.size() > 0) void'(group_q.pop_front());
+            if (asked_q.size() > 0) begin
+              void'(entry_beats_q.pop_front());
+              void'(asked_q.pop_front());
+            end
+          end
+          if (rd_req_valid[c] && rd_req_ready[c]) begin
+            entry_beats_q.push_back(
+                (ring[7:6] == 2'd0) ? `CPG_PRED_ENTRY_BEATS : `CPG_ASSIST_ENTRY_BEATS);
+            asked_q.push_back((count > 16) ? 16 : int'(count));
+          end
+          outstanding = asked_q.size();
         end
       end
+
+      rd_ready_with_valid :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_ready[c] |-> rd_req_valid[c] && outstanding < `CPG_RD_DEPTH)
+      else $error("read client %0d: ready without a request or with four outstanding", c);
 
       rd_req_held :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,31 +178,9 @@ module cpg_bus_chk (
       ))
       else $error("read client %0d dropped or changed its request", c);
 
-      rd_ready_with_valid :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          rd_req_ready[c] |-> rd_req_valid[c] && !outstanding)
-      else $error("read client %0d: ready without a request or with one outstanding", c);
-
-      rd_data_expected :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          rd_data_valid[c] |-> outstanding && !last_seen)
-      else $error("read client %0d: data beat outside a request", c);
-
       rd_last_with_valid :
       assert property (@(posedge clk) disable iff (!rst_n) rd_data_last[c] |-> rd_data_valid[c])
       else $error("read client %0d: last without a beat", c);
-
-      rd_done_expected :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          rd_done_valid[c] |-> outstanding && !rd_data_valid[c] && int'(done_count) <= asked &&
-          beats_seen == int'(done_count) * entry_beats && last_seen == (beats_seen != 0))
-      else
-        $error("read client %0d: done with %0d entries after %0d beats", c, done_count, beats_seen);
-
-      rd_refusal_empty :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          rd_done_valid[c] && done_count == 0 |-> beats_seen == 0)
-      else $error("read client %0d: beats for a refused request", c);
 
       rd_error_known :
       assert property (@(posedge clk) disable iff (!rst_n) rd_done_valid[c] |-> !$isunknown(
@@ -444,12 +454,12 @@ module cpg_bus_wr_chk (
     input [`CPG_NUM_WR_CLIENTS*`CPG_WR_BEATS_W-1:0] left,
     input [                `CPG_NUM_WR_CLIENTS-1:0] error,
     input                                           burst_load,
-    input                                           burst_load_client,
+    input [                                    1:0] burst_load_client,
     input [                                    4:0] burst_load_beats,
     input                                           response_take,
-    input [                                    1:0] response_burst,
+    input [                                    2:0] response_burst,
     input                                           commit_queued,
-    input                                           commit_queued_client
+    input [                                    1:0] commit_queued_client
 );
 
   localparam NC = `CPG_NUM_WR_CLIENTS;
@@ -571,9 +581,9 @@ module cpg_bus_wr_chk (
 
   response_ends_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      response_take |-> int'(response_burst[1]) == head_client && response_burst[0] ==
+      response_take |-> int'(response_burst[2:1]) == head_client && response_burst[0] ==
       (in_flight[head_client] == head_beats && !active[head_client]))
-  else $error("response to client %0d marked end %0d", response_burst[1], response_burst[0]);
+  else $error("response to client %0d marked end %0d", response_burst[2:1], response_burst[0]);
 
   commit_nothing_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -625,7 +635,7 @@ bind cpg_bus_wr cpg_bus_wr_chk u_cpg_bus_wr_chk (
     .b_valid             (b_valid),
     .b_resp              (b_resp),
     .active              (active_reg),
-    .left                ({ctx_rem_reg[1], ctx_rem_reg[0]}),
+    .left                ({ctx_rem_reg[2], ctx_rem_reg[1], ctx_rem_reg[0]}),
     .error               (ctx_error_reg),
     .burst_load          (aw_load),
     .burst_load_client   (burst_client),
@@ -687,25 +697,29 @@ module cpg_bus_rd_chk (
   logic [   5:0] taken_second;
 
   // requests still to be cut into bursts, the head one first
-  int            req_client   [ $];
-  logic [RW-1:0] req_ring     [ $];
-  logic [NW-1:0] req_count    [ $];
-  logic [AW-1:0] req_addr     [ $];
-  int            req_part     [ $];
-  int            req_second   [ $];
-  logic [AW-1:0] req_base     [ $];
+  int            req_client   [$];
+  logic [RW-1:0] req_ring     [$];
+  logic [NW-1:0] req_count    [$];
+  logic [AW-1:0] req_addr     [$];
+  int            req_part     [$];
+  int            req_second   [$];
+  logic [AW-1:0] req_base     [$];
 
   // bursts accepted by memory, and finished requests waiting for their commit
-  int            burst_client [ $];
-  logic          burst_end    [ $];
-  logic [RW-1:0] done_ring    [ $];
-  logic [NW-1:0] done_count   [ $];
-  logic [   1:0] done_resp    [ $];
+  int            burst_client [$];
+  logic          burst_end    [$];
+  logic [RW-1:0] done_ring    [$];
+  logic [NW-1:0] done_count   [$];
+  logic [   1:0] done_resp    [$];
 
-  // per client: ring and count of the request in flight, and its first error
-  logic [RW-1:0] fly_ring     [NC];
-  logic [NW-1:0] fly_count    [NC];
-  logic [   1:0] fly_resp     [NC];
+  // per request, by a running number: ring, count and its first error
+  int            req_id       [$];
+  int            burst_id     [$];
+  int            next_id;
+  logic [RW-1:0] fly_ring     [int];
+  logic [NW-1:0] fly_count    [int];
+  logic [   1:0] fly_resp     [int];
+  int            head_id;
 
   // the beat each client must see in the next cycle
   logic          beat_valid;
@@ -734,6 +748,12 @@ module cpg_bus_rd_chk (
       taken       = 1'b0;
       beat_valid  = 1'b0;
       req_client.delete();
+      req_id.delete();
+      burst_id.delete();
+      fly_ring.delete();
+      fly_count.delete();
+      fly_resp.delete();
+      next_id = 0;
       req_ring.delete();
       req_count.delete();
       req_addr.delete();
@@ -751,15 +771,17 @@ module cpg_bus_rd_chk (
         for (int c = 0; c < NC; c++) begin
           if (rd_req_ready[c]) begin
             req_client.push_back(c);
+            req_id.push_back(next_id);
             req_ring.push_back(rd_req_ring[c*RW+:RW]);
             req_count.push_back(taken_count);
             req_addr.push_back(taken_addr);
             req_part.push_back(int'(taken_first));
             req_second.push_back(int'(taken_second));
             req_base.push_back(taken_base);
-            fly_ring[c]  = rd_req_ring[c*RW+:RW];
-            fly_count[c] = taken_count;
-            fly_resp[c]  = `CPG_AXI_RESP_OKAY;
+            fly_ring[next_id]  = rd_req_ring[c*RW+:RW];
+            fly_count[next_id] = taken_count;
+            fly_resp[next_id]  = `CPG_AXI_RESP_OKAY;
+            next_id++;
           end
         end
       end
@@ -778,6 +800,7 @@ module cpg_bus_rd_chk (
       // a burst takes the next beats of the head request
       if (ar_valid && ar_ready && burst_ok) begin
         burst_client.push_back(req_client[0]);
+        burst_id.push_back(req_id[0]);
         req_part[0] = req_part[0] - int'(ar_len) - 1;
         req_addr[0] = req_addr[0] + AW'(ar_len) + 1'b1;
         if (req_part[0] == 0) begin
@@ -788,6 +811,7 @@ module cpg_bus_rd_chk (
         burst_end.push_back(req_part[0] == 0);
         if (req_part[0] == 0) begin
           void'(req_client.pop_front());
+          void'(req_id.pop_front());
           void'(req_ring.pop_front());
           void'(req_count.pop_front());
           void'(req_addr.pop_front());
@@ -801,18 +825,23 @@ module cpg_bus_rd_chk (
       beat_valid = 1'b0;
       if (r_valid && burst_client.size() > 0) begin
         head        = burst_client[0];
+        head_id     = burst_id[0];
         beat_valid  = 1'b1;
         beat_client = head;
         beat_last   = r_last && burst_end[0];
         beat_data   = r_data;
-        if (r_resp[1] && !fly_resp[head][1]) fly_resp[head] = r_resp;
+        if (r_resp[1] && !fly_resp[head_id][1]) fly_resp[head_id] = r_resp;
         if (r_last) begin
           if (burst_end[0]) begin
-            done_ring.push_back(fly_ring[head]);
-            done_count.push_back(fly_count[head]);
-            done_resp.push_back(fly_resp[head]);
+            done_ring.push_back(fly_ring[head_id]);
+            done_count.push_back(fly_count[head_id]);
+            done_resp.push_back(fly_resp[head_id]);
+            fly_ring.delete(head_id);
+            fly_count.delete(head_id);
+            fly_resp.delete(head_id);
           end
           void'(burst_client.pop_front());
+          void'(burst_id.pop_front());
           void'(burst_end.pop_front());
         end
       end
@@ -881,9 +910,11 @@ bind cpg_bus_rd cpg_bus_rd_chk u_cpg_bus_rd_chk (
 
 // Ring table: every write of an entry after the sweep comes from an operation
 // on that ring. A commit moves the hardware pointer by its count, wrapping at
-// the size, or on an error stops the ring and keeps both pointers. A lookup
+// the size, or on an error stops the ring and keeps both pointers. A read
+// commit after a ring move keeps HEAD where the move put it. A lookup
 // reserves only an enabled ring that is neither busy nor stopped, and only
-// through that write, so a stopped ring takes nothing more.
+// through that write, so a stopped ring takes nothing more. A ring move sets
+// HEAD to TAIL of an input ring and changes nothing else.
 module cpg_bus_ring_chk #(
     parameter L5_EN = 0
 ) (
@@ -911,6 +942,9 @@ module cpg_bus_ring_chk #(
     input                       wr_op_commit,
     input [    `CPG_RING_W-1:0] wr_op_ring,
     input [                1:0] wr_op_resp,
+    input                       skip_op_valid,
+    input                       skip_op_ready,
+    input [    `CPG_RING_W-1:0] skip_op_ring,
     input                       rd_res_valid,
     input [    `CPG_TRES_W-1:0] rd_res_status,
     input                       wr_res_valid,
@@ -924,7 +958,7 @@ module cpg_bus_ring_chk #(
   localparam WW = `CPG_RWORD_W;
 
   function automatic int row(input logic [`CPG_RING_W-1:0] id);
-    if (id[7]) row = 2 * NT + int'(id[1:0]);
+    if (id[7]) row = 2 * NT + int'(id[2:0]);
     else if (id[6]) row = NT + int'(id[5:0]);
     else row = int'(id[5:0]);
   endfunction
@@ -934,7 +968,7 @@ module cpg_bus_ring_chk #(
   endfunction
 
   function automatic logic valid_ring(input logic [`CPG_RING_W-1:0] id);
-    valid_ring = input_ring(id) || id[7:2] == 6'b100000;
+    valid_ring = input_ring(id) || (id >= 8'd128 && id < 8'd128 + `CPG_NUM_OUT_RINGS);
   endfunction
 
   // table contents as written, and the operation in flight
@@ -964,7 +998,8 @@ module cpg_bus_ring_chk #(
     lookup      = op_code == `CPG_TOP_RD_LOOKUP || op_code == `CPG_TOP_WR_LOOKUP;
     write_ok    = int'(ram_addr) == row(op_ring) && op_code != `CPG_TOP_REG_READ;
     if (commit) begin
-      expect_word[`CPG_RWORD_BUSY] = 1'b0;
+      expect_word[`CPG_RWORD_BUSY]  = 1'b0;
+      expect_word[`CPG_RWORD_MOVED] = 1'b0;
       if (op_resp[1]) begin
         expect_word[`CPG_RWORD_ENABLE]  = 1'b0;
         expect_word[`CPG_RWORD_STOPPED] = 1'b1;
@@ -972,7 +1007,7 @@ module cpg_bus_ring_chk #(
       end else if (op_code == `CPG_TOP_WR_COMMIT) begin
         sum = {1'b0, old_word[`CPG_RWORD_TAIL]} + 1'b1;
         expect_word[`CPG_RWORD_TAIL] = (sum == {1'b0, old_word[`CPG_RWORD_SIZE]}) ? '0 : sum[PW-1:0];
-      end else begin
+      end else if (!old_word[`CPG_RWORD_MOVED]) begin
         sum = {1'b0, old_word[`CPG_RWORD_HEAD]} + (PW + 1)'(op_count);
         expect_word[`CPG_RWORD_HEAD] = (sum >= {1'b0, old_word[`CPG_RWORD_SIZE]}) ?
             sum[PW-1:0] - old_word[`CPG_RWORD_SIZE] : sum[PW-1:0];
@@ -980,12 +1015,18 @@ module cpg_bus_ring_chk #(
       write_ok = write_ok && ram_wdata == expect_word;
     end else if (lookup) begin
       expect_word[`CPG_RWORD_BUSY] = 1'b1;
+      if (op_code == `CPG_TOP_RD_LOOKUP) expect_word[`CPG_RWORD_MOVED] = 1'b0;
       write_ok = write_ok && ram_wdata == expect_word && old_word[`CPG_RWORD_ENABLE] &&
           !old_word[`CPG_RWORD_STOPPED] && !old_word[`CPG_RWORD_BUSY];
+    end else if (op_code == `CPG_TOP_SKIP) begin
+      expect_word[`CPG_RWORD_HEAD] = old_word[`CPG_RWORD_TAIL];
+      expect_word[`CPG_RWORD_MOVED] = old_word[`CPG_RWORD_BUSY];
+      write_ok = write_ok && input_ring(op_ring) && ram_wdata == expect_word;
     end else begin
       // register writes keep BUSY and move the hardware pointer only while
       // the ring is disabled and idle
-      write_ok = write_ok && ram_wdata[`CPG_RWORD_BUSY] == old_word[`CPG_RWORD_BUSY];
+      write_ok = write_ok && ram_wdata[`CPG_RWORD_BUSY] == old_word[`CPG_RWORD_BUSY] &&
+          ram_wdata[`CPG_RWORD_MOVED] == old_word[`CPG_RWORD_MOVED];
       if (input_ring(
               op_ring
           ) ? ram_wdata[`CPG_RWORD_HEAD] != old_word[`CPG_RWORD_HEAD] :
@@ -1028,6 +1069,10 @@ module cpg_bus_ring_chk #(
         op_code <= wr_op_commit ? `CPG_TOP_WR_COMMIT : `CPG_TOP_WR_LOOKUP;
         op_ring <= wr_op_ring;
         op_resp <= wr_op_resp;
+      end
+      if (skip_op_valid && skip_op_ready) begin
+        op_code <= `CPG_TOP_SKIP;
+        op_ring <= skip_op_ring;
       end
     end
   end
@@ -1090,6 +1135,9 @@ bind cpg_bus_ring cpg_bus_ring_chk #(
     .wr_op_commit   (wr_op_commit),
     .wr_op_ring     (wr_op_ring),
     .wr_op_resp     (wr_op_resp),
+    .skip_op_valid  (skip_op_valid),
+    .skip_op_ready  (skip_op_ready),
+    .skip_op_ring   (skip_op_ring),
     .rd_res_valid   (rd_res_valid),
     .rd_res_status  (rd_res_status),
     .wr_res_valid   (wr_res_valid),

@@ -33,7 +33,7 @@ module cpg_fifo_sync_chk #(
   else $error("m_valid dropped or m_data changed while stalled");
 
   push_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> int'(count) < DEPTH)
   else $error("write into a full FIFO");
 
   pop_not_empty :
@@ -41,12 +41,12 @@ module cpg_fifo_sync_chk #(
   else $error("read from an empty FIFO");
 
   count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH)
   else $error("count %0d over the depth", count);
 
   flags_match_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_valid == (count != 0) && s_ready == (count < DEPTH))
+      m_valid == (count != 0) && s_ready == (int'(count) < DEPTH))
   else $error("m_valid or s_ready disagrees with count %0d", count);
 
   count_step :

@@ -107,26 +107,26 @@ module tb_bus #(
   wire         [       NRC-1:0] reg_rsp_valid;
   wire         [    NRC*32-1:0] reg_rsp_rdata;
   wire         [       NRC-1:0] reg_rsp_error;
-  logic                         stub_mute      [NRC];
-  logic        [           7:0] stub_latency   [NRC];
-  int unsigned                  stub_requests  [NRC];
-  int unsigned                  stub_faults    [NRC];
-  logic        [          15:0] stub_last_addr [NRC];
-  logic                         stub_last_write[NRC];
-  logic        [          31:0] stub_last_wdata[NRC];
+  logic                         stub_mute        [NRC];
+  logic        [           7:0] stub_latency     [NRC];
+  int unsigned                  stub_requests    [NRC];
+  int unsigned                  stub_faults      [NRC];
+  logic        [          15:0] stub_last_addr   [NRC];
+  logic                         stub_last_write  [NRC];
+  logic        [          31:0] stub_last_wdata  [NRC];
 
   logic        [`CPG_IRQ_W-1:0] irq_events;
   wire                          irq;
 
   // DMA clients, driven per client and packed below
-  logic                         rd_valid_q     [NRD];
-  logic        [        RW-1:0] rd_ring_q      [NRD];
-  logic        [        CW-1:0] rd_count_q     [NRD];
-  logic                         wr_valid_q     [NWR];
-  logic        [        RW-1:0] wr_ring_q      [NWR];
-  logic        [        BW-1:0] wr_beats_q     [NWR];
-  logic                         wr_dvalid_q    [NWR];
-  logic        [        DW-1:0] wr_data_q      [NWR];
+  logic                         rd_valid_q       [NRD];
+  logic        [        RW-1:0] rd_ring_q        [NRD];
+  logic        [        CW-1:0] rd_count_q       [NRD];
+  logic                         wr_valid_q       [NWR];
+  logic        [        RW-1:0] wr_ring_q        [NWR];
+  logic        [        BW-1:0] wr_beats_q       [NWR];
+  logic                         wr_dvalid_q      [NWR];
+  logic        [        DW-1:0] wr_data_q        [NWR];
 
   wire         [       NRD-1:0] rd_req_valid;
   wire         [       NRD-1:0] rd_req_ready;
@@ -149,6 +149,13 @@ module tb_bus #(
   wire         [       NWR-1:0] wr_done_valid;
   wire         [       NWR-1:0] wr_done_error;
 
+  // ring move and TAIL wake
+  logic                         skip_valid_q;
+  logic        [        RW-1:0] skip_ring_q;
+  wire                          skip_ready;
+  wire                          tail_wake_valid;
+  wire         [           5:0] tail_wake_target;
+
   genvar gi;
   generate
     for (gi = 0; gi < NRD; gi++) begin : g_rd_pack
@@ -168,89 +175,94 @@ module tb_bus #(
   cpg_bus #(
       .L5_EN(L5_EN)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awaddr (s_awaddr),
-      .s_axil_awprot (3'b000),
-      .s_axil_awvalid(s_awvalid),
-      .s_axil_awready(s_awready),
-      .s_axil_wdata  (s_wdata),
-      .s_axil_wstrb  (s_wstrb),
-      .s_axil_wvalid (s_wvalid),
-      .s_axil_wready (s_wready),
-      .s_axil_bresp  (s_bresp),
-      .s_axil_bvalid (s_bvalid),
-      .s_axil_bready (s_bready),
-      .s_axil_araddr (s_araddr),
-      .s_axil_arprot (3'b000),
-      .s_axil_arvalid(s_arvalid),
-      .s_axil_arready(s_arready),
-      .s_axil_rdata  (s_rdata),
-      .s_axil_rresp  (s_rresp),
-      .s_axil_rvalid (s_rvalid),
-      .s_axil_rready (s_rready),
-      .m_axi_awid    (m_awid),
-      .m_axi_awaddr  (m_awaddr),
-      .m_axi_awlen   (m_awlen),
-      .m_axi_awsize  (m_awsize),
-      .m_axi_awburst (m_awburst),
-      .m_axi_awcache (m_awcache),
-      .m_axi_awprot  (m_awprot),
-      .m_axi_awvalid (m_awvalid),
-      .m_axi_awready (m_awready),
-      .m_axi_wdata   (m_wdata),
-      .m_axi_wstrb   (m_wstrb),
-      .m_axi_wlast   (m_wlast),
-      .m_axi_wvalid  (m_wvalid),
-      .m_axi_wready  (m_wready),
-      .m_axi_bid     (m_bid),
-      .m_axi_bresp   (m_bresp),
-      .m_axi_bvalid  (m_bvalid),
-      .m_axi_bready  (m_bready),
-      .m_axi_arid    (m_arid),
-      .m_axi_araddr  (m_araddr),
-      .m_axi_arlen   (m_arlen),
-      .m_axi_arsize  (m_arsize),
-      .m_axi_arburst (m_arburst),
-      .m_axi_arcache (m_arcache),
-      .m_axi_arprot  (m_arprot),
-      .m_axi_arvalid (m_arvalid),
-      .m_axi_arready (m_arready),
-      .m_axi_rid     (m_rid),
-      .m_axi_rdata   (m_rdata),
-      .m_axi_rresp   (m_rresp),
-      .m_axi_rlast   (m_rlast),
-      .m_axi_rvalid  (m_rvalid),
-      .m_axi_rready  (m_rready),
-      .reg_req_valid (reg_req_valid),
-      .reg_req_write (reg_req_write),
-      .reg_req_addr  (reg_req_addr),
-      .reg_req_wdata (reg_req_wdata),
-      .reg_rsp_valid (reg_rsp_valid),
-      .reg_rsp_rdata (reg_rsp_rdata),
-      .reg_rsp_error (reg_rsp_error),
-      .irq_events    (irq_events),
-      .irq           (irq),
-      .rd_req_valid  (rd_req_valid),
-      .rd_req_ready  (rd_req_ready),
-      .rd_req_ring   (rd_req_ring),
-      .rd_req_count  (rd_req_count),
-      .rd_data_valid (rd_data_valid),
-      .rd_data       (rd_data),
-      .rd_data_last  (rd_data_last),
-      .rd_done_valid (rd_done_valid),
-      .rd_done_count (rd_done_count),
-      .rd_done_error (rd_done_error),
-      .wr_req_valid  (wr_req_valid),
-      .wr_req_ready  (wr_req_ready),
-      .wr_req_accept (wr_req_accept),
-      .wr_req_ring   (wr_req_ring),
-      .wr_req_beats  (wr_req_beats),
-      .wr_data_valid (wr_data_valid),
-      .wr_data_ready (wr_data_ready),
-      .wr_data       (wr_data),
-      .wr_done_valid (wr_done_valid),
-      .wr_done_error (wr_done_error)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awaddr   (s_awaddr),
+      .s_axil_awprot   (3'b000),
+      .s_axil_awvalid  (s_awvalid),
+      .s_axil_awready  (s_awready),
+      .s_axil_wdata    (s_wdata),
+      .s_axil_wstrb    (s_wstrb),
+      .s_axil_wvalid   (s_wvalid),
+      .s_axil_wready   (s_wready),
+      .s_axil_bresp    (s_bresp),
+      .s_axil_bvalid   (s_bvalid),
+      .s_axil_bready   (s_bready),
+      .s_axil_araddr   (s_araddr),
+      .s_axil_arprot   (3'b000),
+      .s_axil_arvalid  (s_arvalid),
+      .s_axil_arready  (s_arready),
+      .s_axil_rdata    (s_rdata),
+      .s_axil_rresp    (s_rresp),
+      .s_axil_rvalid   (s_rvalid),
+      .s_axil_rready   (s_rready),
+      .m_axi_awid      (m_awid),
+      .m_axi_awaddr    (m_awaddr),
+      .m_axi_awlen     (m_awlen),
+      .m_axi_awsize    (m_awsize),
+      .m_axi_awburst   (m_awburst),
+      .m_axi_awcache   (m_awcache),
+      .m_axi_awprot    (m_awprot),
+      .m_axi_awvalid   (m_awvalid),
+      .m_axi_awready   (m_awready),
+      .m_axi_wdata     (m_wdata),
+      .m_axi_wstrb     (m_wstrb),
+      .m_axi_wlast     (m_wlast),
+      .m_axi_wvalid    (m_wvalid),
+      .m_axi_wready    (m_wready),
+      .m_axi_bid       (m_bid),
+      .m_axi_bresp     (m_bresp),
+      .m_axi_bvalid    (m_bvalid),
+      .m_axi_bready    (m_bready),
+      .m_axi_arid      (m_arid),
+      .m_axi_araddr    (m_araddr),
+      .m_axi_arlen     (m_arlen),
+      .m_axi_arsize    (m_arsize),
+      .m_axi_arburst   (m_arburst),
+      .m_axi_arcache   (m_arcache),
+      .m_axi_arprot    (m_arprot),
+      .m_axi_arvalid   (m_arvalid),
+      .m_axi_arready   (m_arready),
+      .m_axi_rid       (m_rid),
+      .m_axi_rdata     (m_rdata),
+      .m_axi_rresp     (m_rresp),
+      .m_axi_rlast     (m_rlast),
+      .m_axi_rvalid    (m_rvalid),
+      .m_axi_rready    (m_rready),
+      .reg_req_valid   (reg_req_valid),
+      .reg_req_write   (reg_req_write),
+      .reg_req_addr    (reg_req_addr),
+      .reg_req_wdata   (reg_req_wdata),
+      .reg_rsp_valid   (reg_rsp_valid),
+      .reg_rsp_rdata   (reg_rsp_rdata),
+      .reg_rsp_error   (reg_rsp_error),
+      .irq_events      (irq_events),
+      .irq             (irq),
+      .rd_req_valid    (rd_req_valid),
+      .rd_req_ready    (rd_req_ready),
+      .rd_req_ring     (rd_req_ring),
+      .rd_req_count    (rd_req_count),
+      .rd_data_valid   (rd_data_valid),
+      .rd_data         (rd_data),
+      .rd_data_last    (rd_data_last),
+      .rd_done_valid   (rd_done_valid),
+      .rd_done_count   (rd_done_count),
+      .rd_done_error   (rd_done_error),
+      .wr_req_valid    (wr_req_valid),
+      .wr_req_ready    (wr_req_ready),
+      .wr_req_accept   (wr_req_accept),
+      .wr_req_ring     (wr_req_ring),
+      .wr_req_beats    (wr_req_beats),
+      .wr_data_valid   (wr_data_valid),
+      .wr_data_ready   (wr_data_ready),
+      .wr_data         (wr_data),
+      .wr_done_valid   (wr_done_valid),
+      .wr_done_error   (wr_done_error),
+      .skip_req_valid  (skip_valid_q),
+      .skip_req_ready  (skip_ready),
+      .skip_req_ring   (skip_ring_q),
+      .tail_wake_valid (tail_wake_valid),
+      .tail_wake_target(tail_wake_target)
   );
 
   bus_axi_mem u_mem (
@@ -344,14 +356,14 @@ module tb_bus #(
   endfunction
 
   function automatic bit is_output_ring(int id);
-    return id >= 128 && id <= 131;
+    return id >= 128 && id <= 132;
   endfunction
 
   function automatic int entry_beats(int id);
     if (id < 64) return 2;
     if (id < 128) return 1;
     if (id == 128) return MEAS_BEATS;
-    if (id == 129) return 8;
+    if (id == 129 || id == 132) return 8;
     return 8192;
   endfunction
 
@@ -932,6 +944,8 @@ module tb_bus #(
       rd_ring_q[c]  = '0;
       rd_count_q[c] = '0;
     end
+    skip_valid_q = 1'b0;
+    skip_ring_q  = '0;
     for (int c = 0; c < NWR; c++) begin
       wr_valid_q[c]  = 1'b0;
       wr_ring_q[c]   = '0;

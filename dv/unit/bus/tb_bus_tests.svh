@@ -111,10 +111,10 @@ task automatic test_global();
 endtask
 
 task automatic test_ring_registers();
-  int ids[8];
+  int ids[9];
   int bad_ids[7];
   logic [1:0] resp;
-  ids = '{0, NT - 1, 64, 64 + NT - 1, 128, 129, 130, 131};
+  ids = '{0, NT - 1, 64, 64 + NT - 1, 128, 129, 130, 131, 132};
   foreach (ids[i]) begin
     for (int offset = 0; offset < 28; offset += 4) expect_read(ring_reg(ids[i], offset), 0, OKAY);
   end
@@ -171,7 +171,7 @@ task automatic test_ring_registers();
   expect_write(ring_reg(129, R_SIZE), 4, OKAY);
 
   // ids the build does not have
-  bad_ids = '{NT, 63, 64 + NT, 127, 132, 200, 255};
+  bad_ids = '{NT, 63, 64 + NT, 127, 133, 200, 255};
   foreach (bad_ids[i]) begin
     expect_read(ring_reg(bad_ids[i], R_SIZE), 0, SLVERR);
     expect_write(ring_reg(bad_ids[i], R_SIZE), 4, SLVERR);
