@@ -58,19 +58,23 @@ module cpg_bus_wr (
   localparam DW = `CPG_AXI_DATA_W;
   localparam ORDER_W = CW + 4;
   localparam [CW-1:0] LAST_CLIENT = NC - 1;
+
+  // Client state is kept for every value of a client number, so a number
+  // that names no client still selects something defined.
+  localparam NP = 1 << CW;
   localparam TRACK_W = CW + 1;
 
   // per-client state
-  reg  [     NC-1:0] client_busy_reg;
-  reg  [     NC-1:0] wait_reg;
-  reg  [     NC-1:0] active_reg;
-  reg  [     AW-1:0] ctx_addr_reg      [0:NC-1];
-  reg  [     AW-9:0] ctx_page_next_reg [0:NC-1];
-  reg  [     NC-1:0] ctx_page_bump_reg;
-  reg  [     BW-1:0] ctx_rem_reg       [0:NC-1];
-  reg  [     RW-1:0] ctx_ring_reg      [0:NC-1];
-  reg  [     NC-1:0] ctx_error_reg;
-  reg  [        1:0] ctx_resp_reg      [0:NC-1];
+  reg  [     NP-1:0] client_busy_reg;
+  reg  [     NP-1:0] wait_reg;
+  reg  [     NP-1:0] active_reg;
+  reg  [     AW-1:0] ctx_addr_reg                                              [0:NP-1];
+  reg  [     AW-9:0] ctx_page_next_reg                                         [0:NP-1];
+  reg  [     NP-1:0] ctx_page_bump_reg;
+  reg  [     BW-1:0] ctx_rem_reg                                               [0:NP-1];
+  reg  [     RW-1:0] ctx_ring_reg                                              [0:NP-1];
+  reg  [     NP-1:0] ctx_error_reg;
+  reg  [        1:0] ctx_resp_reg                                              [0:NP-1];
 
   // table port
   wire               port_free;
@@ -82,7 +86,7 @@ module cpg_bus_wr (
   reg  [     CW-1:0] last_burst_reg;
   reg  [        3:0] w_count_reg;
 
-  wire [     NC-1:0] eligible;
+  wire [     NP-1:0] eligible;
   reg                pick_valid;
   reg  [     CW-1:0] pick;
 
@@ -115,16 +119,17 @@ module cpg_bus_wr (
   wire [        2:0] commit_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign eligible = wr_req_valid & ~client_busy_reg & ~wait_reg & ~wr_req_ready;
+  // client ports padded to every client number
+  wire [     NP-1:0] req_valid_pad = {{(NP - NC) {1'b0}}, wr_req_valid};
+  wire [     NP-1:0] req_ready_pad = {{(NP - NC) {1'b0}}, wr_req_ready};
+  wire [  NP*RW-1:0] req_ring_pad = {{((NP - NC) * RW) {1'b0}}, wr_req_ring};
+  wire [  NP*BW-1:0] req_beats_pad = {{((NP - NC) * BW) {1'b0}}, wr_req_beats};
+  wire [     NP-1:0] data_valid_pad = {{(NP - NC) {1'b0}}, wr_data_valid};
+  wire [  NP*DW-1:0] data_pad = {{((NP - NC) * DW) {1'b0}}, wr_data};
+
+  assign eligible = req_valid_pad & ~client_busy_reg & ~wait_reg & ~req_ready_pad;
 
   // round-robin after the last client served
-  function [CW-1:0] next_client;
-    input [CW-1:0] client;
-    begin
-      next_client = (client == LAST_CLIENT) ? {CW{1'b0}} : client + 1'b1;
-    end
-  endfunction
-
   reg [CW-1:0] pick_candidate;
   integer k;
 
@@ -133,7 +138,7 @@ module cpg_bus_wr (
     pick           = last_client;
     pick_candidate = last_client;
     for (k = 0; k < NC; k = k + 1) begin
-      pick_candidate = next_client(pick_candidate);
+      pick_candidate = (pick_candidate == LAST_CLIENT) ? {CW{1'b0}} : pick_candidate + 1'b1;
       if (!pick_valid && eligible[pick_candidate]) begin
         pick_valid = 1'b1;
         pick       = pick_candidate;
@@ -154,8 +159,8 @@ module cpg_bus_wr (
       .rst_n        (rst_n),
       .pick_valid   (pick_valid),
       .pick         (pick),
-      .pick_ring    (wr_req_ring[pick*RW+:RW]),
-      .pick_size    (wr_req_beats[pick*BW+:BW]),
+      .pick_ring    (req_ring_pad[pick*RW+:RW]),
+      .pick_size    (req_beats_pad[pick*BW+:BW]),
       .commit_valid (commit_valid),
       .commit_client(commit_client),
       .commit_ring  (ctx_ring_reg[commit_client]),
@@ -194,7 +199,7 @@ module cpg_bus_wr (
     burst_client    = last_burst_reg;
     burst_candidate = last_burst_reg;
     for (k = 0; k < NC; k = k + 1) begin
-      burst_candidate = next_client(burst_candidate);
+      burst_candidate = (burst_candidate == LAST_CLIENT) ? {CW{1'b0}} : burst_candidate + 1'b1;
       if (!burst_valid && active_reg[burst_candidate]) begin
         burst_valid  = 1'b1;
         burst_client = burst_candidate;
@@ -227,12 +232,12 @@ module cpg_bus_wr (
   // client handshakes, bursts and completions
   always @(posedge clk) begin
     if (!rst_n) begin
-      client_busy_reg <= {NC{1'b0}};
-      wait_reg        <= {NC{1'b0}};
-      active_reg      <= {NC{1'b0}};
+      client_busy_reg <= {NP{1'b0}};
+      wait_reg        <= {NP{1'b0}};
+      active_reg      <= {NP{1'b0}};
       wr_req_ready    <= {NC{1'b0}};
       wr_done_valid   <= {NC{1'b0}};
-      ctx_error_reg   <= {NC{1'b0}};
+      ctx_error_reg   <= {NP{1'b0}};
       last_burst_reg  <= {CW{1'b0}};
       aw_valid        <= 1'b0;
     end else begin
@@ -240,7 +245,7 @@ module cpg_bus_wr (
       wr_done_valid <= {NC{1'b0}};
 
       if (commit_done) begin
-        wait_reg <= {NC{1'b0}};
+        wait_reg <= {NP{1'b0}};
       end
 
       if (port_free && !commit_valid && pick_valid) begin
@@ -292,7 +297,7 @@ module cpg_bus_wr (
   integer c;
 
   always @(posedge clk) begin
-    for (c = 0; c < NC; c = c + 1) begin
+    for (c = 0; c < NP; c = c + 1) begin
       ctx_page_bump_reg[c] <= aw_load && burst_low_sum[8] && (burst_client == c[CW-1:0]);
       if (ctx_page_bump_reg[c]) begin
         ctx_page_next_reg[c] <= ctx_page_next_reg[c] + 1'b1;
@@ -347,8 +352,8 @@ module cpg_bus_wr (
   assign w_client = order_out[ORDER_W-1-:CW];
   assign w_len    = order_out[3:0];
   assign w_end    = (w_count_reg == w_len);
-  assign w_beat   = wr_data[w_client*DW+:DW];
-  assign w_push   = order_valid & w_buffer_ready & wr_data_valid[w_client];
+  assign w_beat   = data_pad[w_client*DW+:DW];
+  assign w_push   = order_valid & w_buffer_ready & data_valid_pad[w_client];
   assign order_pop = w_push & w_end;
 
   generate

@@ -1,7 +1,8 @@
 // Formal harness of the ring table cpg_bus_ring. The table RAM is replaced by
 // a model that keeps one entry, and every write to that entry is checked
 // against the operation that made it. The reader and the writer commit only
-// a ring they hold a taken transfer of, as their own proofs show.
+// a ring they hold a taken transfer of, as their own proofs show. The ring
+// move may name any id at any time.
 `include "cpg_defs.vh"
 `include "cpg_bus_defs.vh"
 
@@ -23,7 +24,9 @@ module cpg_bus_ring_fv (
     input                       wr_op_commit,
     input [    `CPG_RING_W-1:0] wr_op_ring,
     input [`CPG_WR_BEATS_W-1:0] wr_op_beats,
-    input [                1:0] wr_op_resp
+    input [                1:0] wr_op_resp,
+    input                       skip_op_valid,
+    input [    `CPG_RING_W-1:0] skip_op_ring
 );
 
   localparam RW = `CPG_RING_W;
@@ -52,6 +55,9 @@ module cpg_bus_ring_fv (
   wire                        ring_stop_valid;
   wire                        ring_clear_valid;
   wire [              RW-1:0] ring_event_id;
+  wire                        skip_op_ready;
+  wire                        tail_wake_valid;
+  wire [                 5:0] tail_wake_target;
 
   cpg_bus_ring #(
       .L5_EN(0)
@@ -90,6 +96,11 @@ module cpg_bus_ring_fv (
       .wr_res_valid       (wr_res_valid),
       .wr_res_status      (wr_res_status),
       .wr_res_addr        (wr_res_addr),
+      .skip_op_valid      (skip_op_valid),
+      .skip_op_ready      (skip_op_ready),
+      .skip_op_ring       (skip_op_ring),
+      .tail_wake_valid    (tail_wake_valid),
+      .tail_wake_target   (tail_wake_target),
       .commit_done        (commit_done),
       .ring_stop_valid    (ring_stop_valid),
       .ring_clear_valid   (ring_clear_valid),
@@ -109,11 +120,11 @@ module cpg_bus_ring_fv (
   endfunction
 
   function automatic output_id(input [RW-1:0] id);
-    output_id = id[7:2] == 6'b100000;
+    output_id = id >= 8'd128 && id < 8'd128 + `CPG_NUM_OUT_RINGS;
   endfunction
 
   function automatic [5:0] row(input [RW-1:0] id);
-    row = id[7] ? 6'd52 + {4'd0, id[1:0]} : (id[6] ? 6'd26 + id[5:0] : id[5:0]);
+    row = id[7] ? 6'd52 + {3'd0, id[2:0]} : (id[6] ? 6'd26 + id[5:0] : id[5:0]);
   endfunction
 
   // the followed ring, fixed from the start, and its row in the RAM model
@@ -149,7 +160,8 @@ module cpg_bus_ring_fv (
   wire reg_take = reg_op_valid && reg_op_ready;
   wire rd_take = rd_op_valid && rd_op_ready;
   wire wr_take = wr_op_valid && wr_op_ready;
-  wire any_take = reg_take || rd_take || wr_take;
+  wire skip_take = skip_op_valid && skip_op_ready;
+  wire any_take = reg_take || rd_take || wr_take || skip_take;
 
   reg [5:0] stage_reg;
   reg [1:0] op_src_reg;
@@ -159,6 +171,7 @@ module cpg_bus_ring_fv (
   reg [31:0] op_arg_reg;
   reg [1:0] op_resp_reg;
   reg [2:0] res_code_reg;
+  reg [2:0] res_offset_reg;
   reg res_watch_reg;
   reg res_wrote_reg;
   reg res_stop_reg;
@@ -177,6 +190,7 @@ module cpg_bus_ring_fv (
   wire old_enable = old_word[`CPG_RWORD_ENABLE];
   wire old_stopped = old_word[`CPG_RWORD_STOPPED];
   wire old_busy = old_word[`CPG_RWORD_BUSY];
+  wire old_moved = old_word[`CPG_RWORD_MOVED];
   wire [PW-1:0] new_head = new_word[`CPG_RWORD_HEAD];
   wire [PW-1:0] new_tail = new_word[`CPG_RWORD_TAIL];
 
@@ -192,21 +206,28 @@ module cpg_bus_ring_fv (
   reg [WW-1:0] tail_word;
   reg [WW-1:0] head_word;
   reg [WW-1:0] busy_word;
+  reg [WW-1:0] skip_word;
 
+  // A read commit after a ring move leaves HEAD where the move put it.
   always @(*) begin
     stop_word = old_word;
     stop_word[`CPG_RWORD_ENABLE] = 1'b0;
     stop_word[`CPG_RWORD_STOPPED] = 1'b1;
     stop_word[`CPG_RWORD_RESP] = op_resp_reg;
     stop_word[`CPG_RWORD_BUSY] = 1'b0;
+    stop_word[`CPG_RWORD_MOVED] = 1'b0;
     tail_word = old_word;
     tail_word[`CPG_RWORD_TAIL] = tail_step;
     tail_word[`CPG_RWORD_BUSY] = 1'b0;
     head_word = old_word;
-    head_word[`CPG_RWORD_HEAD] = head_step;
+    head_word[`CPG_RWORD_HEAD] = old_moved ? old_head : head_step;
     head_word[`CPG_RWORD_BUSY] = 1'b0;
+    head_word[`CPG_RWORD_MOVED] = 1'b0;
     busy_word = old_word;
     busy_word[`CPG_RWORD_BUSY] = 1'b1;
+    skip_word = old_word;
+    skip_word[`CPG_RWORD_HEAD] = old_tail;
+    skip_word[`CPG_RWORD_MOVED] = old_busy;
   end
 
   wire commit = op_code_reg == `CPG_TOP_RD_COMMIT || op_code_reg == `CPG_TOP_WR_COMMIT;
@@ -219,6 +240,7 @@ module cpg_bus_ring_fv (
     if (reg_take) op_src_reg <= 2'd0;
     if (rd_take) op_src_reg <= 2'd1;
     if (wr_take) op_src_reg <= 2'd2;
+    if (skip_take) op_src_reg <= 2'd3;
     if (reg_take) begin
       op_code_reg   <= reg_op_write ? `CPG_TOP_REG_WRITE : `CPG_TOP_REG_READ;
       op_watch_reg  <= reg_op_ring == watch_reg;
@@ -237,12 +259,19 @@ module cpg_bus_ring_fv (
       op_arg_reg   <= {18'd0, wr_op_beats};
       op_resp_reg  <= wr_op_resp;
     end
+    if (skip_take) begin
+      op_code_reg  <= `CPG_TOP_SKIP;
+      op_watch_reg <= skip_op_ring == watch_reg;
+      op_arg_reg   <= 32'd0;
+      op_resp_reg  <= `CPG_AXI_RESP_OKAY;
+    end
     if (stage_reg[4]) begin
-      res_code_reg  <= op_code_reg;
+      res_code_reg <= op_code_reg;
+      res_offset_reg <= op_offset_reg;
       res_watch_reg <= op_watch_reg;
       res_wrote_reg <= write;
-      res_stop_reg  <= op_watch_reg && commit && op_resp_reg[1];
-      res_src_reg   <= op_src_reg;
+      res_stop_reg <= op_watch_reg && commit && op_resp_reg[1];
+      res_src_reg <= op_src_reg;
     end
   end
 
@@ -291,7 +320,7 @@ module cpg_bus_ring_fv (
         assert (stage_reg == 0 && !rd_held_reg && !wr_held_reg);
         if (u_dut.sweep_index_reg > watch_row) assert (old_word == 0);
       end else begin
-        assert (u_dut.sweep_index_reg == 6'd56);
+        assert (u_dut.sweep_index_reg == 6'd57);
       end
       assert (watch_row == row(watch_reg));
       if (stage_reg[5]) begin
@@ -302,7 +331,7 @@ module cpg_bus_ring_fv (
         assert (!reg_res_valid && !rd_res_valid && !wr_res_valid && !ring_stop_valid);
       end
       if (|stage_reg[4:0]) begin
-        assert (u_dut.op_src_reg == op_src_reg && op_src_reg != 2'd3);
+        assert (u_dut.op_src_reg == op_src_reg);
         assert (u_dut.op_code_reg == op_code_reg);
         assert ((u_dut.op_ring_reg == watch_reg) == op_watch_reg);
         assert (u_dut.op_ring_ok_reg == (input_id(
@@ -321,6 +350,7 @@ module cpg_bus_ring_fv (
         if (op_src_reg == 2'd0) assert (op_code_reg[2:1] == 2'b00);
         if (op_src_reg == 2'd1) assert (op_code_reg[2:1] == 2'b01);
         if (op_src_reg == 2'd2) assert (op_code_reg[2:1] == 2'b10);
+        if (op_src_reg == 2'd3) assert (op_code_reg == `CPG_TOP_SKIP);
         if (commit) assert (u_dut.op_ring_ok_reg);
         if (op_src_reg == 2'd1) assert (op_arg_reg[31:5] == 0);
         if (op_src_reg == 2'd2) assert (op_arg_reg[31:14] == 0);
@@ -353,6 +383,7 @@ module cpg_bus_ring_fv (
         end
       end
       if ((old_busy || old_enable) && !sweep) assert (old_size >= 16'd2);
+      if (old_moved && !sweep) assert (input_ring && old_busy);
       if (rd_held_reg) assert ({11'd0, rd_held_count_reg} < old_size);
       if (taken_flight && res_code_reg == `CPG_TOP_RD_LOOKUP)
         assert ({11'd0, rd_res_count} < old_size);
@@ -388,10 +419,17 @@ module cpg_bus_ring_fv (
         assert (new_word == busy_word);
       end
 
+      // a ring move sets HEAD to TAIL of an input ring, whatever its state
+      if (op_code_reg == `CPG_TOP_SKIP) begin
+        assert (input_ring);
+        assert (new_word == skip_word);
+      end
+
       // register writes keep BUSY, and move the hardware pointer only while
       // the ring is disabled and idle
       if (op_code_reg == `CPG_TOP_REG_WRITE) begin
         assert (new_word[`CPG_RWORD_BUSY] == old_busy);
+        assert (new_word[`CPG_RWORD_MOVED] == old_moved);
         if (input_ring && new_head != old_head) begin
           assert (!old_enable && !old_busy);
         end
@@ -406,6 +444,19 @@ module cpg_bus_ring_fv (
     // entry, so a stopped or disabled ring takes nothing more
     if (rst_n && (res_taken_rd || res_taken_wr)) assert (res_wrote_reg);
     if (rst_n && taken_flight) assert (res_taken_rd || res_taken_wr);
+
+    // a ring move of an input ring always writes it
+    if (rst_n && stage_reg[5] && res_watch_reg && res_code_reg == `CPG_TOP_SKIP) begin
+      assert (res_wrote_reg == input_ring);
+    end
+
+    // the TAIL wake follows exactly an applied TAIL write of a prediction ring
+    if (rst_n && stage_reg[5] && res_watch_reg) begin
+      assert (tail_wake_valid == (res_code_reg == `CPG_TOP_REG_WRITE &&
+          res_offset_reg == `CPG_RREG_TAIL && res_wrote_reg && watch_reg[7:6] == 2'd0));
+      if (tail_wake_valid) assert (tail_wake_target == watch_reg[5:0]);
+    end
+    if (rst_n && !stage_reg[5]) assert (!tail_wake_valid);
 
     // a stop of the followed ring is reported after its error commit
     if (rst_n) begin

@@ -1,6 +1,6 @@
-// Formal harness of the DMA writer cpg_bus_wr. The two clients ask for rings
-// with different top bits and tag bit 0 of their data with their number, so
-// bursts, data beats and responses can be matched to a record at the ports.
+// Formal harness of the DMA writer cpg_bus_wr. The three clients ask for rings
+// whose top two bits are their number and tag bits 1:0 of their data with it,
+// so bursts, data beats and responses can be matched to a record at the ports.
 `include "cpg_defs.vh"
 `include "cpg_bus_defs.vh"
 
@@ -33,7 +33,7 @@ module cpg_bus_wr_fv #(
   localparam BW = `CPG_WR_BEATS_W;
   localparam DW = `CPG_AXI_DATA_W;
   localparam QD = 8;
-  localparam ORDER_W = 5;
+  localparam ORDER_W = 6;
 
   wire [              NC-1:0] wr_req_ready;
   wire [              NC-1:0] wr_req_accept;
@@ -109,9 +109,9 @@ module cpg_bus_wr_fv #(
 
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
-      assume (wr_req_ring[c*RW+RW-1] == c[0]);
+      assume (wr_req_ring[c*RW+RW-2+:2] == c[1:0]);
       assume (wr_req_beats[c*BW+:BW] != 0 && wr_req_beats[c*BW+:BW] <= MAX_BEATS);
-      assume (wr_data[c*DW] == c[0]);
+      assume (wr_data[c*DW+:2] == c[1:0]);
       if (req_wait_reg[c]) begin
         assume (wr_req_valid[c]);
         assume (wr_req_ring[c*RW+:RW] == req_ring_reg[c*RW+:RW]);
@@ -141,7 +141,7 @@ module cpg_bus_wr_fv #(
   reg  [2:0] len_rd_reg;
   reg  [3:0] len_level_reg;
   reg  [3:0] beat_reg;
-  reg        burst_client_reg;
+  reg  [1:0] burst_client_reg;
 
   wire       aw_new = aw_valid && !aw_hold_reg;
   wire       aw_take = aw_valid && aw_ready;
@@ -166,20 +166,20 @@ module cpg_bus_wr_fv #(
       len_level_reg <= len_level_reg + aw_new - w_end;
       if (w_take) beat_reg <= w_last ? 4'd0 : beat_reg + 4'd1;
     end
-    if (w_take && beat_reg == 4'd0) burst_client_reg <= w_data[0];
+    if (w_take && beat_reg == 4'd0) burst_client_reg <= w_data[1:0];
   end
 
-  wire       w_client = (beat_reg == 4'd0) ? w_data[0] : burst_client_reg;
+  wire [1:0] w_client = (beat_reg == 4'd0) ? w_data[1:0] : burst_client_reg;
 
   // bursts whose data is complete, waiting for their response
-  reg  [4:0] done_q_reg                                                   [0:QD-1];
+  reg  [5:0] done_q_reg                                                     [0:QD-1];
   reg  [2:0] done_wr_reg;
   reg  [2:0] done_rd_reg;
   reg  [3:0] done_level_reg;
   reg  [3:0] aw_open_reg;
 
   wire       b_take = b_valid;
-  wire [4:0] b_head = done_q_reg[done_rd_reg];
+  wire [5:0] b_head = done_q_reg[done_rd_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -210,7 +210,7 @@ module cpg_bus_wr_fv #(
   reg  [BW-1:0] acked_reg                                       [0:NC-1];
 
   wire          commit_take = op_valid && op_ready && op_commit;
-  wire          commit_client = op_ring[RW-1];
+  wire [   1:0] commit_client = op_ring[RW-1-:2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -225,8 +225,8 @@ module cpg_bus_wr_fv #(
         end
       end
       if (b_take) begin
-        acked_reg[b_head[4]] <= acked_reg[b_head[4]] + b_head[3:0] + 1'b1;
-        if (b_resp[1]) rec_error_reg[b_head[4]] <= 1'b1;
+        acked_reg[b_head[5:4]] <= acked_reg[b_head[5:4]] + b_head[3:0] + 1'b1;
+        if (b_resp[1]) rec_error_reg[b_head[5:4]] <= 1'b1;
       end
       if (commit_take) rec_open_reg[commit_client] <= 1'b0;
     end
@@ -249,7 +249,7 @@ module cpg_bus_wr_fv #(
   wire [2:0] ends_buffered = {2'd0, older_last} + {2'd0, newer_last};
   wire [     1:0] open_buffered = newer_last ? 2'd0 : (wbuf_count == 2 && !older_last) ? 2'd2 :
       (wbuf_count == 2 || (wbuf_count == 1 && !older_last)) ? 2'd1 : 2'd0;
-  wire newest_client = (wbuf_count == 2) ? wbuf_newer[0] : wbuf_older[0];
+  wire [1:0] newest_client = (wbuf_count == 2) ? wbuf_newer[1:0] : wbuf_older[1:0];
   wire [ORDER_W-1:0] order_head = u_dut.u_order.mem_reg[order_rd];
   wire [2:0] track_count = u_dut.u_track.count_reg;
   wire [1:0] track_rd = u_dut.u_track.rd_ptr_reg;
@@ -289,10 +289,14 @@ module cpg_bus_wr_fv #(
       if (older_last && newer_last) assert (len_q_reg[len_rd_reg+3'd1] == 4'd0);
 
       // the client tag of buffered beats
-      if (beat_reg != 0 && wbuf_count != 0) assert (wbuf_older[0] == burst_client_reg);
-      if (wbuf_count == 2 && !older_last) assert (wbuf_newer[0] == wbuf_older[0]);
-      if (open_buffered != 0) assert (newest_client == order_head[ORDER_W-1]);
-      if (beat_reg != 0 && ends_buffered == 0) assert (burst_client_reg == order_head[ORDER_W-1]);
+      if (beat_reg != 0 && wbuf_count != 0) assert (wbuf_older[1:0] == burst_client_reg);
+      if (wbuf_count == 2 && !older_last) assert (wbuf_newer[1:0] == wbuf_older[1:0]);
+      if (open_buffered != 0) assert (newest_client == order_head[ORDER_W-1-:2]);
+      if (beat_reg != 0 && ends_buffered == 0) begin
+        assert (burst_client_reg == order_head[ORDER_W-1-:2]);
+      end
+      if (wbuf_count != 0) assert (wbuf_older[1:0] != 2'd3);
+      if (wbuf_count == 2) assert (wbuf_newer[1:0] != 2'd3);
     end
   end
 
@@ -302,17 +306,25 @@ module cpg_bus_wr_fv #(
   // be cut into bursts and the beats answered add up to the record.
   localparam SW = 16;
 
-  wire [1:0] commit_count = u_dut.u_commit.count_reg;
-  wire commit_rd = u_dut.u_commit.rd_ptr_reg;
-  wire commit_wr = u_dut.u_commit.wr_ptr_reg;
-  wire commit_older = u_dut.u_commit.mem_reg[commit_rd];
-  wire commit_newer = u_dut.u_commit.mem_reg[!commit_rd];
+  wire [2:0] commit_count = u_dut.u_commit.count_reg;
+  wire [1:0] commit_rd = u_dut.u_commit.rd_ptr_reg;
+  wire [1:0] commit_wr = u_dut.u_commit.wr_ptr_reg;
+  wire [1:0] commit_slot[0:3];
+
+  genvar g;
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_commit_slot
+      assign commit_slot[g] = u_dut.u_commit.mem_reg[commit_rd+g];
+    end
+  endgenerate
+
   wire port_lookup = (u_dut.u_port.valid_reg || u_dut.u_port.wait_reg) && !u_dut.u_port.commit_reg;
   wire port_commit_valid = u_dut.u_port.valid_reg && u_dut.u_port.commit_reg;
   wire port_commit_wait = u_dut.u_port.wait_reg && u_dut.u_port.commit_reg;
 
-  reg [4:0] open_burst[0:3];
-  reg [1:0] track_slot[0:3];
+  reg [5:0] open_burst[0:3];
+  reg [2:0] track_slot[0:3];
   reg [2:0] end_index;
   reg [2:0] order_index;
   reg [3:0] youngest;
@@ -330,7 +342,7 @@ module cpg_bus_wr_fv #(
         open_burst[n] = done_q_reg[done_rd_reg+n[2:0]];
       end else if (end_index < ends_buffered) begin
         open_burst[n] = {
-          (end_index == 0 && older_last) ? wbuf_older[0] : wbuf_newer[0],
+          (end_index == 0 && older_last) ? wbuf_older[1:0] : wbuf_newer[1:0],
           len_q_reg[len_rd_reg+end_index]
         };
       end else begin
@@ -340,20 +352,22 @@ module cpg_bus_wr_fv #(
     for (n = 0; n < 4; n = n + 1) begin
       youngest[n] = 1'b1;
       for (m = n + 1; m < 4; m = m + 1) begin
-        if (m < track_count && open_burst[m][4] == open_burst[n][4]) youngest[n] = 1'b0;
+        if (m < track_count && open_burst[m][5:4] == open_burst[n][5:4]) youngest[n] = 1'b0;
       end
     end
     for (m = 0; m < NC; m = m + 1) begin
       burst_count[m] = 3'd0;
       open_beats[m]  = {SW{1'b0}};
       for (n = 0; n < 4; n = n + 1) begin
-        if (n < track_count && open_burst[n][4] == m[0]) begin
+        if (n < track_count && open_burst[n][5:4] == m[1:0]) begin
           burst_count[m] = burst_count[m] + 3'd1;
           open_beats[m]  = open_beats[m] + {{(SW - 4) {1'b0}}, open_burst[n][3:0]} + 1'b1;
         end
       end
-      in_commit[m] = (commit_count != 0 && commit_older == m[0]) ||
-          (commit_count == 2 && commit_newer == m[0]);
+      in_commit[m] = 1'b0;
+      for (n = 0; n < 4; n = n + 1) begin
+        if (n < commit_count && commit_slot[n] == m[1:0]) in_commit[m] = 1'b1;
+      end
     end
   end
 
@@ -364,45 +378,53 @@ module cpg_bus_wr_fv #(
       // table port and queues
       assert (op_open_reg == u_dut.u_port.wait_reg);
       assert (!(u_dut.u_port.valid_reg && u_dut.u_port.wait_reg));
+      if (u_dut.u_port.valid_reg || u_dut.u_port.wait_reg) assert (u_dut.u_port.client_reg < NC);
       assert (done_wr_reg == done_rd_reg + done_level_reg[2:0]);
-      assert (commit_count <= 2'd2 && commit_wr == (commit_rd ^ commit_count[0]));
-      if (commit_count == 2) assert (commit_older != commit_newer);
+      assert (commit_count <= NC && commit_wr == commit_rd + commit_count[1:0]);
+      for (j = 0; j < 4; j = j + 1) begin
+        if (j < commit_count) begin
+          assert (commit_slot[j] < NC);
+          for (n = j + 1; n < 4; n = n + 1) begin
+            if (n < commit_count) assert (commit_slot[j] != commit_slot[n]);
+          end
+        end
+      end
 
       // responses arrive in burst order, and a burst ends its record exactly
       // when it is its client's last one and the client cuts no more
       for (j = 0; j < 4; j = j + 1) begin
         if (j < track_count) begin
-          assert (track_slot[j][1] == open_burst[j][4]);
-          assert (track_slot[j][0] == (youngest[j] && !u_dut.active_reg[open_burst[j][4]]));
+          assert (track_slot[j][2:1] == open_burst[j][5:4] && open_burst[j][5:4] < NC);
+          assert (track_slot[j][0] == (youngest[j] && !u_dut.active_reg[open_burst[j][5:4]]));
         end
       end
 
       for (c = 0; c < NC; c = c + 1) begin
         // DUT state of a record only while the harness has it open
         if (u_dut.active_reg[c] || burst_count[c] != 0 || in_commit[c] ||
-            (port_commit_valid && u_dut.u_port.client_reg == c[0])) begin
+            (port_commit_valid && u_dut.u_port.client_reg == c[1:0])) begin
           assert (rec_open_reg[c] || record_taken[c]);
         end
         if (rec_open_reg[c] || record_taken[c] ||
-            (port_commit_wait && u_dut.u_port.client_reg == c[0])) begin
+            (port_commit_wait && u_dut.u_port.client_reg == c[1:0])) begin
           assert (u_dut.client_busy_reg[c]);
         end
         if (u_dut.ctx_error_reg[c]) begin
-          assert (rec_open_reg[c] || (port_commit_wait && u_dut.u_port.client_reg == c[0]));
+          assert (rec_open_reg[c] || (port_commit_wait && u_dut.u_port.client_reg == c[1:0]));
           assert (u_dut.ctx_resp_reg[c][1]);
         end
         if (u_dut.active_reg[c]) begin
           assert (u_dut.ctx_rem_reg[c] != 0 && u_dut.ctx_rem_reg[c] <= MAX_BEATS);
         end
 
-        assert (req_ring_reg[c*RW+RW-1] == c[0]);
+        assert (req_ring_reg[c*RW+RW-2+:2] == c[1:0]);
 
         // a record just taken has nothing cut yet
         if (record_taken[c]) begin
           assert (!rec_open_reg[c] && u_dut.active_reg[c] && burst_count[c] == 0);
           assert (u_dut.ctx_rem_reg[c] == req_beats_reg[c*BW+:BW]);
           assert (!u_dut.ctx_error_reg[c] && !in_commit[c]);
-          assert (u_dut.ctx_ring_reg[c][RW-1] == c[0]);
+          assert (u_dut.ctx_ring_reg[c][RW-1-:2] == c[1:0]);
         end
 
         // beats answered, in flight and still to cut make up the record
@@ -412,11 +434,11 @@ module cpg_bus_wr_fv #(
               (u_dut.active_reg[c] ? {{(SW - BW) {1'b0}}, u_dut.ctx_rem_reg[c]} : {SW{1'b0}}) ==
               {{(SW - BW) {1'b0}}, rec_beats_reg[c]});
           assert (u_dut.ctx_error_reg[c] == rec_error_reg[c]);
-          assert (u_dut.ctx_ring_reg[c][RW-1] == c[0]);
+          assert (u_dut.ctx_ring_reg[c][RW-1-:2] == c[1:0]);
         end
 
         // a record queued for its commit has nothing left in flight
-        if (in_commit[c] || (port_commit_valid && u_dut.u_port.client_reg == c[0])) begin
+        if (in_commit[c] || (port_commit_valid && u_dut.u_port.client_reg == c[1:0])) begin
           assert (!u_dut.active_reg[c] && burst_count[c] == 0);
         end
       end
@@ -428,7 +450,7 @@ module cpg_bus_wr_fv #(
       end
       if (port_commit_valid) begin
         assert (!in_commit[u_dut.u_port.client_reg]);
-        assert (u_dut.u_port.ring_reg[RW-1] == u_dut.u_port.client_reg);
+        assert (u_dut.u_port.ring_reg[RW-1-:2] == u_dut.u_port.client_reg);
         assert (u_dut.u_port.resp_reg[1] == u_dut.ctx_error_reg[u_dut.u_port.client_reg]);
       end
 
@@ -458,7 +480,7 @@ module cpg_bus_wr_fv #(
       assert (len_level_reg <= `CPG_AXI_MAX_OUTSTANDING);
       if (w_take) assert (len_level_reg != 0);
       if (w_take) assert (w_last == (beat_reg == head_len));
-      if (w_take && beat_reg != 0) assert (w_data[0] == burst_client_reg);
+      if (w_take && beat_reg != 0) assert (w_data[1:0] == burst_client_reg);
     end
 
     if (rst_n && CHECK_COMMIT) begin

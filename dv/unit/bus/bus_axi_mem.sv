@@ -38,6 +38,7 @@ module bus_axi_mem #(
     longint unsigned addr;
     int unsigned     beats;
     logic [ID_W-1:0] id;
+    longint unsigned due;
   } burst_t;
 
   typedef struct {
@@ -53,6 +54,11 @@ module bus_axi_mem #(
   int unsigned ar_ready_pct = 100;
   int unsigned r_valid_pct = 100;
   int unsigned b_valid_pct = 100;
+
+  // read latency in cycles from AR to the first beat, drawn per burst
+  int unsigned r_latency_min = 0;
+  int unsigned r_latency_max = 0;
+  longint unsigned now;
 
   // contents by beat address, and error regions in bytes [lo, hi)
   logic [DATA_W-1:0] mem[longint unsigned];
@@ -139,6 +145,7 @@ module bus_axi_mem #(
   endfunction
 
   initial begin
+    now          = 0;
     bursts_at_4k = 0;
     most_reads   = 0;
     most_writes  = 0;
@@ -169,11 +176,14 @@ module bus_axi_mem #(
       logic [DATA_W-1:0] beat;
       longint unsigned beat_addr;
 
+      now++;
+
       // address and data acceptance
       if (awvalid && awready) begin
         burst.addr  = 64'(awaddr);
         burst.beats = int'(awlen) + 1;
         burst.id    = awid;
+        burst.due   = now;
         aw_queue.push_back(burst);
         aw_log.push_back(burst);
         if (((awaddr + burst.beats * (DATA_W / 8)) % 4096) == 0) bursts_at_4k++;
@@ -183,6 +193,7 @@ module bus_axi_mem #(
         burst.addr  = 64'(araddr);
         burst.beats = int'(arlen) + 1;
         burst.id    = arid;
+        burst.due   = now + 64'($urandom_range(r_latency_max, r_latency_min));
         ar_queue.push_back(burst);
         ar_log.push_back(burst);
         if (((araddr + burst.beats * (DATA_W / 8)) % 4096) == 0) bursts_at_4k++;
@@ -229,7 +240,10 @@ module bus_axi_mem #(
           r_beat = r_beat + 1;
         end
       end
-      if ((!rvalid || rready) && ar_queue.size() > 0 && offer(r_valid_pct)) begin
+      if ((!rvalid || rready) && ar_queue.size() > 0 && (r_beat > 0 || ar_queue[0].due <= now) &&
+          offer(
+              r_valid_pct
+          )) begin
         beat_addr = ar_queue[0].addr + r_beat * (DATA_W / 8);
         rvalid <= 1'b1;
         rdata  <= peek(beat_addr);

@@ -780,6 +780,7 @@ module tb_bus #(
   bit wr_done_seen[NWR];
   bit wr_done_err[NWR];
   bit wr_accepted[NWR];
+  int wr_accept_cycle[NWR];
   int wr_records;
   int wr_errors_seen;
   int wr_refusals;
@@ -790,6 +791,7 @@ module tb_bus #(
         wr_done_seen[c] = 1;
         wr_done_err[c]  = wr_done_error[c];
       end
+      if (rst_n && wr_req_ready[c] && wr_req_accept[c]) wr_accept_cycle[c] = cycles;
     end
   end
 
@@ -900,6 +902,45 @@ module tb_bus #(
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Ring move and TAIL wake
+  // ---------------------------------------------------------------------------
+  int tail_wakes;
+  int tail_wake_last;
+  int tail_wake_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && tail_wake_valid) begin
+      tail_wakes++;
+      tail_wake_last  = int'(tail_wake_target);
+      tail_wake_cycle = cycles;
+    end
+  end
+
+  // Moves HEAD to TAIL, holding the request until the bus takes it
+  task automatic ring_move(int ring);
+    skip_ring_q  <= RW'(ring);
+    skip_valid_q <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (skip_ready) break;
+    end
+    skip_valid_q <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Write bursts on AW with the cycle of their handshake
+  // ---------------------------------------------------------------------------
+  longint unsigned aw_seen_addr [$];
+  int              aw_seen_cycle[$];
+
+  always @(posedge clk) begin
+    if (rst_n && m_awvalid && m_awready) begin
+      aw_seen_addr.push_back(64'(m_awaddr));
+      aw_seen_cycle.push_back(cycles);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Memory backpressure changes every few hundred cycles
   // ---------------------------------------------------------------------------
   bit traffic_done;
@@ -982,7 +1023,10 @@ module tb_bus #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "axil";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     known_test = (test_name == "axil" || test_name == "dma_read" || test_name == "dma_write" ||
-                  test_name == "dma_mixed" || test_name == "reset");
+                  test_name == "dma_mixed" || test_name == "reset" || test_name == "disc" ||
+                  test_name == "three_writers" || test_name == "ring_move" ||
+                  test_name == "tail_wake" || test_name == "read_depth" ||
+                  test_name == "reset_aiding");
     cycles = 0;
     errors = 0;
     response_ready_pct = 70;
@@ -990,6 +1034,9 @@ module tb_bus #(
     rd_requests = 0;
     rd_entries = 0;
     rd_errors_seen = 0;
+    tail_wakes = 0;
+    tail_wake_last = -1;
+    tail_wake_cycle = 0;
     wr_records = 0;
     wr_errors_seen = 0;
     wr_refusals = 0;
@@ -1056,6 +1103,54 @@ module tb_bus #(
     wait (started);
     if (test_name == "reset") begin
       test_reset();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "disc") begin
+      test_disc();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "three_writers") begin
+      test_three_writers();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "ring_move") begin
+      test_ring_move();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "tail_wake") begin
+      test_tail_wake();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "read_depth") begin
+      test_read_depth();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "reset_aiding") begin
+      test_reset_aiding();
       finish_test();
     end
   end

@@ -668,6 +668,8 @@ task automatic write_traffic(int c, int iterations);
   int rings[$];
   if (c == 0) begin
     rings.push_back(128);
+  end else if (c == `CPG_WR_LOOP) begin
+    rings.push_back(132);
   end else begin
     rings.push_back(129);
     rings.push_back(130);
@@ -684,7 +686,8 @@ task automatic write_traffic(int c, int iterations);
     bit full_ever;
     bit inject;
     r = rings[$urandom_range(rings.size() - 1)];
-    beats = (r == 128) ? MEAS_BEATS : (r == 129) ? $urandom_range(8, 1) : $urandom_range(200, 1);
+    beats = (r == 128) ? MEAS_BEATS : (r == 129 || r == 132) ? $urandom_range(8, 1) :
+        $urandom_range(200, 1);
     full_ever = ((ring_tail[r] + 1) % ring_size[r] == ring_head[r]);
     inject = !full_ever && $urandom_range(9) == 0;
     if (inject) begin
@@ -711,10 +714,12 @@ endtask
 
 // Software side of the output rings: frees what has been written
 task automatic write_consumer();
-  int list[3] = '{128, 129, 130};
+  int list[$];
   while (!traffic_done) begin
     repeat ($urandom_range(80, 5)) @(posedge clk);
-    consume_all(list[$urandom_range(2)]);
+    list = '{128, 129, 130};
+    if (ring_size[132] > 0) list.push_back(132);
+    consume_all(list[$urandom_range(list.size() - 1)]);
   end
 endtask
 
@@ -919,4 +924,564 @@ task automatic test_reset();
       traffic_done = 1;
     end
   join
+endtask
+
+// ---------------------------------------------------------------------------
+// Discriminator records: ring 132, and records beside a map
+// ---------------------------------------------------------------------------
+// Records of client 2 while client 1 writes a whole map. For each record taken
+// while the map is being written we find its first burst on AW and count the
+// map bursts that went out between the record's acceptance and that burst.
+task automatic records_beside_map(int records, output int worst_wait,
+                                  output int worst_bursts, output int measured);
+  bit map_busy;
+  int accept_cycles[$];
+  longint unsigned entry_addrs[$];
+  longint unsigned map_lo;
+  longint unsigned map_hi;
+
+  setup_ring(130, 64'h01_0000_0000, 2);
+  map_lo = ring_base[130];
+  map_hi = map_lo + 2 * 8192 * 16;
+  aw_seen_addr.delete();
+  aw_seen_cycle.delete();
+  map_busy = 1;
+  fork
+    begin
+      write_one(1, 130, 8192, 0, 0);
+      map_busy = 0;
+    end
+    begin
+      repeat (300) @(posedge clk);
+      for (int i = 0; i < records && map_busy; i++) begin
+        longint unsigned addr = entry_addr(132, ring_tail[132]);
+        write_one(2, 132, 8, 0, 0);
+        if (wr_accepted[2] && map_busy) begin
+          accept_cycles.push_back(wr_accept_cycle[2]);
+          entry_addrs.push_back(addr);
+        end
+        consume_all(132);
+        repeat ($urandom_range(120, 10)) @(posedge clk);
+      end
+    end
+  join
+
+  worst_wait = 0;
+  worst_bursts = 0;
+  measured = 0;
+  foreach (accept_cycles[r]) begin
+    int found = -1;
+    int map_bursts = 0;
+    foreach (aw_seen_addr[k]) begin
+      if (aw_seen_cycle[k] < accept_cycles[r]) continue;
+      if (aw_seen_addr[k] == entry_addrs[r]) begin
+        found = k;
+        break;
+      end
+      if (aw_seen_addr[k] >= map_lo && aw_seen_addr[k] < map_hi) map_bursts++;
+    end
+    if (found < 0) begin
+      fail($sformatf("record at %h: no burst seen", entry_addrs[r]));
+      continue;
+    end
+    measured++;
+    if (aw_seen_cycle[found] - accept_cycles[r] > worst_wait)
+      worst_wait = aw_seen_cycle[found] - accept_cycles[r];
+    if (map_bursts > worst_bursts) worst_bursts = map_bursts;
+  end
+endtask
+
+task automatic test_disc();
+  int worst_wait;
+  int worst_bursts;
+  int measured;
+
+  // ring 132 takes records of 1 to 8 beats
+  expect_refused_write(2, 132, 8);
+  setup_ring(132, 64'h00_7000_0fc0, 4);
+  expect_refused_write(2, 132, 0);
+  expect_refused_write(2, 132, 9);
+  expect_refused_write(2, 131, 8);
+  u_mem.aw_log.delete();
+  write_one(2, 132, 8, 0, 0);
+  if (u_mem.aw_log.size() != 2 || u_mem.aw_log[0].addr != 64'h00_7000_0fc0 ||
+      u_mem.aw_log[0].beats != 4 || u_mem.aw_log[1].addr != 64'h00_7000_1000 ||
+      u_mem.aw_log[1].beats != 4)
+    fail($sformatf("record across 4 KB: %0d bursts", u_mem.aw_log.size()));
+  expect_read(ring_reg(132, R_TAIL), 1, OKAY);
+  write_one(2, 132, 3, 0, 0);
+  write_one(2, 132, 8, 0, 0);
+  write_one(2, 132, 8, 1, 1);
+  consume(132, 2);
+  write_one(2, 132, 1, 0, 0);
+  expect_read(ring_reg(132, R_TAIL), 0, OKAY);
+
+  // a write error stops ring 132 and shows in RING_ERROR4
+  expect_write(GLB_IRQ_ENABLE, 32'd1 << `CPG_IRQ_RING_ERROR, OKAY);
+  consume_all(132);
+  u_mem.add_write_error(entry_addr(132, ring_tail[132]) + 5 * 16,
+                        entry_addr(132, ring_tail[132]) + 6 * 16, SLVERR, 132);
+  write_one(2, 132, 8, 0, 0);
+  check_stopped(132, SLVERR);
+  expect_read(GLB_RING_ERROR0 + 16'h10, 32'h10, OKAY);
+  check_irq(1, "record ring error");
+  expect_refused_write(2, 132, 8);
+  u_mem.clear_owner(132);
+  restart_ring(132);
+  expect_read(GLB_RING_ERROR0 + 16'h10, 32'h0, OKAY);
+  write_one(2, 132, 8, 0, 0);
+  expect_write(GLB_IRQ_STATUS, 32'hffff_ffff, OKAY);
+
+  // the RECORD interrupt bit
+  expect_write(GLB_IRQ_ENABLE, 32'd1 << `CPG_IRQ_DISC_RECORD, OKAY);
+  pulse_event(`CPG_IRQ_DISC_RECORD);
+  expect_read(GLB_IRQ_STATUS, 32'd1 << `CPG_IRQ_DISC_RECORD, OKAY);
+  check_irq(1, "RECORD");
+  expect_write(GLB_IRQ_STATUS, 32'd1 << `CPG_IRQ_DISC_RECORD, OKAY);
+  check_irq(0, "RECORD cleared");
+  expect_write(GLB_IRQ_ENABLE, 0, OKAY);
+
+  // records beside a whole map, memory at full speed and then with backpressure
+  setup_ring(132, 64'h00_7100_0000, 16);
+  records_beside_map(40, worst_wait, worst_bursts, measured);
+  $display("records beside a map at full speed: %0d measured, worst wait of a first burst %0d cycles, %0d map bursts before it",
+           measured, worst_wait, worst_bursts);
+  if (measured < 10) fail($sformatf("only %0d records measured beside the map", measured));
+  if (worst_bursts > NWR - 1)
+    fail($sformatf("a record waited behind %0d map bursts", worst_bursts));
+  traffic_done = 0;
+  fork
+    vary_backpressure();
+    begin
+      records_beside_map(40, worst_wait, worst_bursts, measured);
+      traffic_done = 1;
+    end
+  join
+  $display("records beside a map with backpressure: %0d measured, worst wait of a first burst %0d cycles, %0d map bursts before it",
+           measured, worst_wait, worst_bursts);
+  if (measured < 5) fail($sformatf("only %0d records measured beside the map", measured));
+  if (worst_bursts > NWR - 1)
+    fail($sformatf("a record waited behind %0d map bursts", worst_bursts));
+endtask
+
+// The three write clients at once
+task automatic test_three_writers();
+  setup_ring(132, 64'h00_7200_0000, 4);
+  traffic_done = 0;
+  fork
+    vary_backpressure();
+    write_consumer();
+    begin
+      fork
+        write_traffic(0, 60);
+        write_traffic(1, 80);
+        write_traffic(`CPG_WR_LOOP, 200);
+      join
+      traffic_done = 1;
+    end
+  join
+endtask
+
+// ---------------------------------------------------------------------------
+// Ring move
+// ---------------------------------------------------------------------------
+task automatic test_ring_move();
+  logic [31:0] status;
+  int bad_ids[8];
+
+  // an idle ring, and an assistance ring
+  setup_ring(3, 64'h00_1000_0000, 16);
+  produce(3, 9);
+  ring_move(3);
+  expect_read(ring_reg(3, R_HEAD), 9, OKAY);
+  expect_read(ring_reg(3, R_TAIL), 9, OKAY);
+  ring_head[3] = 9;
+  ring_head_hi[3] = 9;
+  expect_refused_read(0, 3, 4, 0);
+  produce(3, 2);
+  rd_request(0, 3, 4);
+  check_read_result(0, 3, 4, 2, 2);
+  setup_ring(64 + 5, 64'h00_1100_0ff0, 8);
+  produce(64 + 5, 6);
+  ring_move(64 + 5);
+  expect_read(ring_reg(64 + 5, R_HEAD), 6, OKAY);
+  ring_head[64+5] = 6;
+
+  // a disabled ring moves and stays disabled
+  setup_ring(7, 64'h00_1200_0000, 8);
+  produce(7, 5);
+  expect_write(ring_reg(7, R_CTRL), 0, OKAY);
+  ring_move(7);
+  expect_read(ring_reg(7, R_HEAD), 5, OKAY);
+  expect_read(ring_reg(7, R_CTRL), 0, OKAY);
+  expect_write(ring_reg(7, R_CTRL), 1, OKAY);
+  ring_head[7] = 5;
+
+  // a stopped ring moves and stays stopped
+  setup_ring(8, 64'h00_1300_0000, 8);
+  produce(8, 6);
+  u_mem.add_read_error(entry_addr(8, 1), entry_addr(8, 1) + 16, SLVERR, 8);
+  rd_request(2, 8, 3);
+  check_read_result(2, 8, 3, 3, 3);
+  check_stopped(8, SLVERR);
+  ring_move(8);
+  expect_read(ring_reg(8, R_HEAD), 6, OKAY);
+  check_stopped(8, SLVERR);
+  u_mem.clear_owner(8);
+
+  // ids that are not input rings of the build are answered and change nothing
+  setup_ring(129, 64'h00_1400_0000, 4);
+  write_one(1, 129, 8, 0, 0);
+  bad_ids = '{NT, 63, 64 + NT, 127, 128, 129, 132, 255};
+  foreach (bad_ids[i]) ring_move(bad_ids[i]);
+  expect_read(ring_reg(129, R_HEAD), 0, OKAY);
+  expect_read(ring_reg(129, R_TAIL), 1, OKAY);
+  expect_read(ring_reg(3, R_HEAD), 11, OKAY);
+  expect_read(ring_reg(3, R_TAIL), 11, OKAY);
+
+  // a BUSY ring: the transfer delivers its entries and its end leaves HEAD
+  // where the move put it
+  setup_ring(10, 64'h00_1500_0fe0, 32);
+  produce(10, 12);
+  u_mem.r_latency_min = 200;
+  u_mem.r_latency_max = 300;
+  u_mem.ar_log.delete();
+  fork
+    rd_request(1, 10, 8);
+    begin
+      wait (u_mem.ar_log.size() > 0);
+      read_reg(ring_reg(10, R_STATUS), status);
+      if (status[3] !== 1'b1) fail("ring 10 not BUSY during its transfer");
+      ring_move(10);
+      expect_read(ring_reg(10, R_HEAD), 12, OKAY);
+      produce(10, 5);
+    end
+  join
+  check_read_result(1, 10, 8, 8, 8);
+  ring_head[10] = 12;
+  ring_head_hi[10] = 12;
+  expect_read(ring_reg(10, R_HEAD), 12, OKAY);
+  read_reg(ring_reg(10, R_STATUS), status);
+  if (status !== 0) fail($sformatf("ring 10 STATUS %h after its transfer", status));
+  rd_request(1, 10, 16);
+  check_read_result(1, 10, 16, 5, 5);
+  expect_read(ring_reg(10, R_HEAD), 17, OKAY);
+
+  // a BUSY ring whose transfer fails: the ring stops, HEAD stays at the move
+  setup_ring(11, 64'h00_1600_0000, 16);
+  produce(11, 10);
+  u_mem.add_read_error(entry_addr(11, 2), entry_addr(11, 2) + 16, DECERR, 11);
+  u_mem.ar_log.delete();
+  fork
+    rd_request(2, 11, 6);
+    begin
+      wait (u_mem.ar_log.size() > 0);
+      ring_move(11);
+    end
+  join
+  check_read_result(2, 11, 6, 6, 6);
+  check_stopped(11, DECERR);
+  expect_read(ring_reg(11, R_HEAD), 10, OKAY);
+  u_mem.clear_owner(11);
+
+  // a move between two requests of one client in flight
+  setup_ring(12, 64'h00_1700_0000, 32);
+  setup_ring(13, 64'h00_1800_0000, 32);
+  produce(12, 20);
+  produce(13, 20);
+  u_mem.ar_log.delete();
+  fork
+    depth_driver(0, '{12, 13, 12, 13}, '{4, 4, 4, 4}, 0);
+    begin
+      wait (u_mem.ar_log.size() > 0);
+      ring_move(13);
+    end
+  join
+  read_reg(ring_reg(12, R_HEAD), status);
+  if (status != 8) fail($sformatf("ring 12 HEAD %0d after two reads of 4", status));
+  read_reg(ring_reg(13, R_HEAD), status);
+  if (status != 20) fail($sformatf("ring 13 HEAD %0d after a move to 20", status));
+  u_mem.r_latency_min = 0;
+  u_mem.r_latency_max = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+// TAIL wake
+// ---------------------------------------------------------------------------
+task automatic expect_wakes(int count, int target, string what);
+  repeat (2) @(posedge clk);
+  if (tail_wakes != count) fail($sformatf("%s: %0d wake pulses, expected %0d", what, tail_wakes,
+                                         count));
+  else if (count > 0 && tail_wake_last != target)
+    fail($sformatf("%s: wake for target %0d, expected %0d", what, tail_wake_last, target));
+endtask
+
+task automatic test_tail_wake();
+  int targets[3];
+  int wakes;
+
+  setup_ring(0, 64'h00_2000_0000, 8);
+  setup_ring(NT - 1, 64'h00_2100_0000, 8);
+  setup_ring(64, 64'h00_2200_0000, 8);
+  setup_ring(129, 64'h00_2300_0000, 8);
+  expect_wakes(0, 0, "ring set-up");
+
+  // every applied TAIL write of a prediction ring, whatever the value
+  targets = '{0, NT - 1, 0};
+  wakes = 0;
+  foreach (targets[i]) begin
+    expect_write(ring_reg(targets[i], R_TAIL), 3, OKAY);
+    wakes++;
+    expect_wakes(wakes, targets[i], "TAIL write");
+    if (tail_wake_cycle < last_aw_cycle || tail_wake_cycle > last_b_cycle)
+      fail($sformatf("wake in cycle %0d, write taken %0d and answered %0d", tail_wake_cycle,
+                     last_aw_cycle, last_b_cycle));
+  end
+  expect_write(ring_reg(NT - 1, R_CTRL), 0, OKAY);
+  expect_write(ring_reg(NT - 1, R_TAIL), 5, OKAY);
+  wakes++;
+  expect_wakes(wakes, NT - 1, "TAIL write of a disabled ring");
+
+  // refused writes
+  expect_write(ring_reg(0, R_TAIL), 8, SLVERR);
+  expect_write(ring_reg(NT, R_TAIL), 1, SLVERR);
+  expect_write(ring_reg(3, R_TAIL), 0, SLVERR);
+  axil_lock();
+  begin
+    logic [1:0] resp;
+    axil_write_raw(ring_reg(0, R_TAIL), 2, 4'h3, resp);
+    if (resp !== SLVERR) fail("partial TAIL write not refused");
+  end
+  axil_unlock();
+  expect_wakes(wakes, NT - 1, "refused TAIL writes");
+
+  // other rings and other registers
+  expect_write(ring_reg(64, R_TAIL), 2, OKAY);
+  expect_write(ring_reg(129, R_CTRL), 0, OKAY);
+  expect_write(ring_reg(129, R_TAIL), 2, OKAY);
+  expect_write(ring_reg(0, R_CTRL), 0, OKAY);
+  expect_write(ring_reg(0, R_HEAD), 1, OKAY);
+  expect_write(ring_reg(0, R_BASE_LO), 32'h100, OKAY);
+  expect_write(ring_reg(0, R_SIZE), 8, OKAY);
+  expect_read(ring_reg(0, R_TAIL), 0, OKAY);
+  expect_wakes(wakes, NT - 1, "writes that are not a prediction TAIL");
+
+  // a ring move is not a TAIL write
+  ring_move(NT - 1);
+  expect_wakes(wakes, NT - 1, "ring move");
+endtask
+
+// ---------------------------------------------------------------------------
+// Four reads in flight from one client
+// ---------------------------------------------------------------------------
+// Issues requests of client c back to back, each as soon as the one before
+// is taken, and checks beats and dones in request order against the ring
+// contents at issue time. Only this driver moves the rings it reads.
+int depth_most;
+
+task automatic depth_driver(int c, int rings[$], int counts[$], bit check);
+  logic [DW-1:0] expect_beats[$];
+  int expect_n[$];
+  int model_head[int];
+  int issued;
+  int done;
+  int outstanding;
+  bit finished;
+
+  foreach (rings[i]) model_head[rings[i]] = ring_head[rings[i]];
+  issued = 0;
+  done = 0;
+  outstanding = 0;
+  finished = 0;
+  fork
+    begin
+      foreach (rings[i]) begin
+        int r = rings[i];
+        int held = ring_count(r, ring_tail[r], model_head[r]);
+        int asked = (counts[i] > 16) ? 16 : counts[i];
+        int n = (asked < held) ? asked : held;
+        int index = model_head[r];
+        for (int e = 0; e < n; e++) begin
+          for (int b = 0; b < entry_beats(r); b++)
+          expect_beats.push_back(u_mem.peek(entry_addr(r, index) + b * 16));
+          index = (index + 1) % ring_size[r];
+        end
+        model_head[r] = index;
+        expect_n.push_back(n);
+        rd_ring_q[c]  <= RW'(r);
+        rd_count_q[c] <= CW'(counts[i]);
+        rd_valid_q[c] <= 1'b1;
+        forever begin
+          @(posedge clk);
+          if (rd_req_ready[c]) break;
+        end
+        rd_valid_q[c] <= 1'b0;
+        issued++;
+        outstanding++;
+        if (outstanding > depth_most) depth_most = outstanding;
+        if (outstanding > `CPG_RD_DEPTH)
+          fail($sformatf("client %0d: %0d requests in flight", c, outstanding));
+      end
+    end
+    begin
+      while (done < rings.size()) begin
+        @(posedge clk);
+        if (rd_data_valid[c]) begin
+          if (expect_beats.size() == 0) begin
+            if (check) fail($sformatf("client %0d: beat beyond its requests", c));
+          end else begin
+            logic [DW-1:0] beat = expect_beats.pop_front();
+            if (check && rd_data[c*DW+:DW] !== beat)
+              fail($sformatf("client %0d: beat %h, expected %h", c, rd_data[c*DW+:DW], beat));
+          end
+        end
+        if (rd_done_valid[c]) begin
+          int n = (expect_n.size() > 0) ? expect_n.pop_front() : -1;
+          if (check && (int'(rd_done_count[c*CW+:CW]) != n || rd_done_error[c] !== 1'b0))
+            fail($sformatf("client %0d: done of %0d entries error %0d, expected %0d", c,
+                           rd_done_count[c*CW+:CW], rd_done_error[c], n));
+          done++;
+          outstanding--;
+        end
+      end
+    end
+  join
+  if (check && expect_beats.size() != 0)
+    fail($sformatf("client %0d: %0d beats never came", c, expect_beats.size()));
+  foreach (rings[i]) begin
+    ring_head[rings[i]] = model_head[rings[i]];
+    ring_head_hi[rings[i]] = model_head[rings[i]];
+  end
+  rd_requests += rings.size();
+endtask
+
+task automatic depth_traffic(int c, int iterations);
+  int rings[4];
+  rings = '{2, 4, 6, 64 + 2};
+  foreach (rings[i]) setup_ring(rings[i], 64'({8'h00, 4'h9, 8'(i), 8'h0, 12'hf00}), 40);
+  for (int it = 0; it < iterations; it++) begin
+    int pick[$];
+    int counts[$];
+    int length = $urandom_range(8, 4);
+    foreach (rings[i]) begin
+      int held = ring_count(rings[i], ring_tail[rings[i]], ring_head[rings[i]]);
+      if (held < 20) produce(rings[i], 38 - held);
+    end
+    // up to eight requests, two per ring at most, so the ring holds them all
+    for (int k = 0; k < length; k++) begin
+      pick.push_back(rings[k%4]);
+      counts.push_back(($urandom_range(5) == 0) ? 0 : $urandom_range(19, 1));
+    end
+    pick.shuffle();
+    depth_driver(c, pick, counts, 1);
+  end
+endtask
+
+task automatic test_read_depth();
+  depth_most = 0;
+  u_mem.r_latency_min = 0;
+  u_mem.r_latency_max = 400;
+  traffic_done = 0;
+  fork
+    vary_backpressure();
+    begin
+      fork
+        depth_traffic(0, 60);
+        read_traffic(1, 40);
+        read_traffic(3, 40);
+      join
+      traffic_done = 1;
+    end
+  join
+  u_mem.r_latency_max = 0;
+  $display("at most %0d requests of one client in flight", depth_most);
+  if (depth_most != `CPG_RD_DEPTH)
+    fail($sformatf("never more than %0d requests in flight", depth_most));
+endtask
+
+// ---------------------------------------------------------------------------
+// Core reset with records, moves and deep reads in flight
+// ---------------------------------------------------------------------------
+task automatic test_reset_aiding();
+  int edge0;
+  int move_cycle;
+  logic [31:0] data;
+
+  setup_ring(0, 64'h00_6000_0fe0, 40);
+  setup_ring(1, 64'h00_6080_0000, 40);
+  setup_ring(2, 64'h00_6100_0000, 40);
+  setup_ring(132, 64'h00_6300_0000, 4);
+  produce(0, 39);
+  u_mem.r_latency_min = 50;
+  u_mem.r_latency_max = 200;
+  u_mem.aw_ready_pct = 30;
+  u_mem.b_valid_pct = 5;
+  fork
+    forever begin
+      produce(1, 39 - ring_count(1, ring_tail[1], ring_head[1]));
+      produce(2, 39 - ring_count(2, ring_tail[2], ring_head[2]));
+      depth_driver(0, '{1, 2, 1, 2, 1, 2}, '{6, 6, 6, 6, 6, 6}, 0);
+    end
+    forever begin
+      logic [DW-1:0] record[$];
+      make_record(record, 8);
+      wr_record(`CPG_WR_LOOP, 132, 8, record, 80);
+      consume_all(132);
+    end
+    forever ring_move(0);
+  join_none
+  forever begin
+    @(posedge clk);
+    if (u_mem.ar_queue.size() >= 2 && u_mem.aw_queue.size() + u_mem.b_queue.size() > 0) break;
+  end
+  rst_n <= 1'b0;
+  disable fork;
+  reset_idle();
+  for (int id = 0; id < 256; id++) begin
+    ring_size[id] = 0;
+    ring_head[id] = 0;
+    ring_tail[id] = 0;
+    ring_tail_hi[id] = 0;
+    ring_head_hi[id] = 0;
+    ring_enabled[id] = 0;
+    ring_stopped[id] = 0;
+  end
+  u_mem.r_latency_min = 0;
+  u_mem.r_latency_max = 0;
+  u_mem.aw_ready_pct = 100;
+  u_mem.b_valid_pct = 100;
+  repeat (3) @(posedge clk);
+  tail_wakes = 0;
+  rst_n <= 1'b1;
+  @(posedge clk);
+  edge0 = cycles;
+
+  // a move and a record offered in the first cycle after the release
+  fork
+    begin
+      ring_move(0);
+      move_cycle = cycles;
+      if (u_dut.u_ring.sweep_reg) fail("ring move taken during the table sweep");
+    end
+    expect_refused_write(`CPG_WR_LOOP, 132, 8);
+    expect_refused_read(0, 0, 4, 0);
+  join
+  $display("first ring move after the release taken after %0d cycles", move_cycle - edge0);
+  for (int offset = 0; offset < 28; offset += 4) begin
+    expect_read(ring_reg(0, offset), 0, OKAY);
+    expect_read(ring_reg(132, offset), 0, OKAY);
+  end
+  read_reg(GLB_RING_ERROR0 + 16'h10, data);
+  if (data !== 0) fail("RING_ERROR4 not clear after reset");
+  expect_wakes(0, 0, "reset");
+
+  // everything works again
+  setup_ring(132, 64'h00_6400_0000, 8);
+  write_one(`CPG_WR_LOOP, 132, 8, 0, 0);
+  setup_ring(0, 64'h00_6500_0000, 40);
+  setup_ring(1, 64'h00_6600_0000, 40);
+  produce(0, 30);
+  produce(1, 30);
+  depth_driver(0, '{0, 1, 0, 1}, '{5, 5, 5, 5}, 1);
+  expect_read(ring_reg(0, R_HEAD), 10, OKAY);
 endtask

@@ -54,3 +54,64 @@ bus_dma_mixed_random_state_FILES := dv/unit/bus/files.f
 bus_dma_mixed_random_state_TOP := tb_bus
 bus_dma_mixed_random_state_ARGS := +test=dma_mixed $(call SIM_RANDOM_START,9,cpg_bus)
 bus_dma_mixed_random_state_SEED := 9
+
+TESTS += bus_disc
+bus_disc_FILES := dv/unit/bus/files.f
+bus_disc_TOP := tb_bus
+bus_disc_ARGS := +test=disc
+bus_disc_SEED := 10
+
+TESTS += bus_disc_l1l5
+bus_disc_l1l5_FILES := dv/unit/bus/files.f
+bus_disc_l1l5_TOP := tb_bus_l1l5
+bus_disc_l1l5_ARGS := +test=disc
+bus_disc_l1l5_SEED := 11
+
+TESTS += bus_three_writers
+bus_three_writers_FILES := dv/unit/bus/files.f
+bus_three_writers_TOP := tb_bus
+bus_three_writers_ARGS := +test=three_writers
+bus_three_writers_SEED := 12
+
+TESTS += bus_ring_move
+bus_ring_move_FILES := dv/unit/bus/files.f
+bus_ring_move_TOP := tb_bus
+bus_ring_move_ARGS := +test=ring_move
+bus_ring_move_SEED := 13
+
+TESTS += bus_ring_move_l1l5
+bus_ring_move_l1l5_FILES := dv/unit/bus/files.f
+bus_ring_move_l1l5_TOP := tb_bus_l1l5
+bus_ring_move_l1l5_ARGS := +test=ring_move
+bus_ring_move_l1l5_SEED := 14
+
+TESTS += bus_tail_wake
+bus_tail_wake_FILES := dv/unit/bus/files.f
+bus_tail_wake_TOP := tb_bus
+bus_tail_wake_ARGS := +test=tail_wake
+bus_tail_wake_SEED := 15
+
+TESTS += bus_tail_wake_l1l5
+bus_tail_wake_l1l5_FILES := dv/unit/bus/files.f
+bus_tail_wake_l1l5_TOP := tb_bus_l1l5
+bus_tail_wake_l1l5_ARGS := +test=tail_wake
+bus_tail_wake_l1l5_SEED := 16
+
+TESTS += bus_read_depth
+bus_read_depth_FILES := dv/unit/bus/files.f
+bus_read_depth_TOP := tb_bus
+bus_read_depth_ARGS := +test=read_depth
+bus_read_depth_SEED := 17
+
+TESTS += bus_read_depth_verilator
+bus_read_depth_verilator_FILES := dv/unit/bus/files.f
+bus_read_depth_verilator_TOP := tb_bus
+bus_read_depth_verilator_ARGS := +test=read_depth
+bus_read_depth_verilator_SEED := 18
+bus_read_depth_verilator_SIM := verilator
+
+TESTS += bus_reset_aiding
+bus_reset_aiding_FILES := dv/unit/bus/files.f
+bus_reset_aiding_TOP := tb_bus
+bus_reset_aiding_ARGS := +test=reset_aiding
+bus_reset_aiding_SEED := 19
