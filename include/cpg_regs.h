@@ -70,6 +70,7 @@
 #define CPG_IRQ_STEER            (1u << 16)
 #define CPG_IRQ_ACQ_SAT          (1u << 17)
 #define CPG_IRQ_FE_STATS         (1u << 18)
+#define CPG_IRQ_RECORD           (1u << 19)  /* discriminator record written to ring 132 */
 #define CPG_IRQ_MASK             0x000FFFFFu
 
 /* Ring ids; NT is 26 in the L1 build and 38 in the L1/L5 build */
@@ -81,6 +82,7 @@
 #define CPG_RING_PRED_BASE       0u
 #define CPG_RING_ASSIST_BASE     64u
 #define CPG_RING_ACQ_MAP0        130u
+#define CPG_RING_DISC            132u
 
 /* Entry sizes in bytes */
 #define CPG_PRED_ENTRY_BYTES         32u
@@ -88,6 +90,7 @@
 #define CPG_MEAS_RECORD_BYTES(ch)    (32u + 32u * (ch))  /* 800 in L1, 1184 in L1/L5 */
 #define CPG_ACQ_RESULT_ENTRY_BYTES   128u
 #define CPG_ACQ_MAP_ENTRY_BYTES      131072u
+#define CPG_DISC_RECORD_BYTES        128u
 
 /* Ring table: eight words per ring */
 #define CPG_RING_STRIDE      32u
@@ -269,6 +272,8 @@
 #define CPG_LOOP_UNDERRUNS         (CPG_REGION_LOOP + 0x38u)
 #define CPG_LOOP_MISMATCHES        (CPG_REGION_LOOP + 0x3Cu)
 #define CPG_LOOP_FETCH_ERRORS      (CPG_REGION_LOOP + 0x40u)
+#define CPG_LOOP_RECORDS           (CPG_REGION_LOOP + 0x44u)  /* records written to ring 132 */
+#define CPG_LOOP_RECORDS_LOST      (CPG_REGION_LOOP + 0x48u)
 
 #define CPG_LOOP_AVG_CTRL_CN0_AVG_SHIFT   0
 #define CPG_LOOP_AVG_CTRL_CN0_AVG_MASK    0x0000000Fu
@@ -305,6 +310,7 @@
 #define CPG_LOOP_SHIFT_FD(ch)      (CPG_LOOP_CH(ch) + 0x30u)
 #define CPG_LOOP_STATUS(ch)        (CPG_LOOP_CH(ch) + 0x34u)
 #define CPG_LOOP_LSTAT(ch)         (CPG_LOOP_CH(ch) + 0x38u)
+#define CPG_LOOP_AIDING(ch)        (CPG_LOOP_CH(ch) + 0x3Cu)
 
 #define CPG_LOOP_CTRL_INT_LEN_SHIFT       0
 #define CPG_LOOP_CTRL_INT_LEN_MASK        0x0000001Fu
@@ -336,6 +342,11 @@
 #define CPG_LOOP_STATUS_EDGE_MASK         0x003E0000u
 #define CPG_LOOP_STATUS_UNDERRUN          0x01000000u  /* W1C */
 #define CPG_LOOP_STATUS_MISMATCH          0x02000000u  /* W1C, also ends wipe fallback */
+#define CPG_LOOP_AIDING_FORCE_SHIFT       0
+#define CPG_LOOP_AIDING_FORCE_MASK        0x0000000Fu  /* aiding word in force */
+#define CPG_LOOP_AIDING_PENDING_SHIFT     4
+#define CPG_LOOP_AIDING_PENDING_MASK      0x000000F0u  /* pending aiding word */
+#define CPG_LOOP_AIDING_PENDING_VALID     0x00000100u
 
 /* Loop status word, as read from LSTAT */
 #define CPG_LSTAT_CN0_SHIFT               0
@@ -348,6 +359,18 @@
 #define CPG_LSTAT_WIPE_MISMATCH           0x00200000u
 #define CPG_LSTAT_ASSIST_UNDERRUN         0x00400000u
 #define CPG_LSTAT_COSTAS                  0x00800000u
+#define CPG_LSTAT_AIDED                   0x01000000u  /* CODE or CARRIER of the aiding word not 0 */
+
+/* Aiding word, in the channel and loop AIDING registers and in records */
+#define CPG_AID_CODE                      0x00000001u  /* software steers the code */
+#define CPG_AID_CARRIER_SHIFT             1
+#define CPG_AID_CARRIER_MASK              0x00000006u
+#define CPG_AID_RECORD                    0x00000008u  /* a record for every integration */
+#define CPG_AID_MASK                      0x0000000Fu
+
+#define CPG_CARRIER_SCALAR                0u
+#define CPG_CARRIER_AIDED                 1u
+#define CPG_CARRIER_EXTERNAL              2u
 
 /* Loop modes, for the channel MODE register and the loop STATUS */
 #define CPG_MODE_OFF                      0u
@@ -471,10 +494,12 @@
 #define CPG_CHAN_RESULT(ch)        (CPG_CHAN_CH(ch) + 0x60u)
 #define CPG_CHAN_LAST_BLOCK(ch)    (CPG_CHAN_CH(ch) + 0x64u)
 #define CPG_CHAN_HANDOVER(ch)      (CPG_CHAN_CH(ch) + 0x68u)
+#define CPG_CHAN_AIDING(ch)        (CPG_CHAN_CH(ch) + 0x6Cu)  /* staged aiding word */
 
 #define CPG_CHAN_CMD_COMMAND_SHIFT        0
-#define CPG_CHAN_CMD_COMMAND_MASK         0x00000003u
+#define CPG_CHAN_CMD_COMMAND_MASK         0x00000007u
 #define CPG_CHAN_CMD_NEXT                 0x00000010u  /* block c + 2 instead of BLOCK */
+#define CPG_CHAN_CMD_FLUSH                0x00000020u  /* AIDING only */
 #define CPG_CHAN_MODE_MASK                0x00000003u
 #define CPG_CHAN_STATUS_STATE_SHIFT       0
 #define CPG_CHAN_STATUS_STATE_MASK        0x00000007u
@@ -496,6 +521,7 @@
 #define CPG_CHAN_RESULT_OUTCOME_MASK      0x0000000Cu
 #define CPG_CHAN_RESULT_CODE_SHIFT        4
 #define CPG_CHAN_RESULT_CODE_MASK         0x000000F0u
+#define CPG_CHAN_RESULT_AIDING            0x00000100u  /* the last command was AIDING */
 #define CPG_CHAN_HANDOVER_RESULT_SHIFT    0
 #define CPG_CHAN_HANDOVER_RESULT_MASK     0x0000FFFFu
 #define CPG_CHAN_HANDOVER_PEAK_SHIFT      16
@@ -505,6 +531,7 @@
 #define CPG_CHAN_CMD_START                1u
 #define CPG_CHAN_CMD_STOP                 2u
 #define CPG_CHAN_CMD_HANDOVER             3u
+#define CPG_CHAN_CMD_AIDING               4u
 
 /* Channel states */
 #define CPG_CHAN_STATE_IDLE               0u
@@ -541,6 +568,7 @@
 #define CPG_CHAN_CODE_SEG_LATE            9u
 #define CPG_CHAN_CODE_SEG_WAIT            10u
 #define CPG_CHAN_CODE_ACTIVE              11u
+#define CPG_CHAN_CODE_NOT_RUNNING         12u
 
 /* Search slots */
 #define CPG_ACQ_CTRL(s)            (CPG_ACQ_SLOT(s) + 0x00u)
@@ -631,5 +659,55 @@
 #define CPG_ACQ_TABLE_STATUS_MASK         0x000F0000u
 #define CPG_ACQ_TABLE_HELD                0x80000000u
 #define CPG_ACQ_VIEW_MASK                 0x00000007u
+
+/* Discriminator record in ring 132: byte offsets of its words, 64-bit
+   fields low word first, and the fields of words 0 and 1 */
+#define CPG_DREC_WORD0             0x00u
+#define CPG_DREC_WORD1             0x04u
+#define CPG_DREC_LSTAT             0x08u
+#define CPG_DREC_BLOCK             0x0Cu
+#define CPG_DREC_COUNT_LO          0x10u
+#define CPG_DREC_COUNT_HI          0x14u
+#define CPG_DREC_PERIOD            0x18u
+#define CPG_DREC_PHI               0x1Cu
+#define CPG_DREC_FE                0x20u
+#define CPG_DREC_DISC_CODE         0x24u
+#define CPG_DREC_PROMPT_I_LO       0x28u
+#define CPG_DREC_PROMPT_I_HI       0x2Cu
+#define CPG_DREC_PROMPT_Q_LO       0x30u
+#define CPG_DREC_PROMPT_Q_HI       0x34u
+#define CPG_DREC_NOISE_LO          0x38u
+#define CPG_DREC_NOISE_HI          0x3Cu
+#define CPG_DREC_DFREQ_LO          0x40u
+#define CPG_DREC_DFREQ_HI          0x44u
+#define CPG_DREC_DRATE_LO          0x48u
+#define CPG_DREC_DRATE_HI          0x4Cu
+#define CPG_DREC_DCODE             0x50u
+#define CPG_DREC_CODE_DLL          0x54u
+#define CPG_DREC_FREQ_O_LO         0x58u
+#define CPG_DREC_FREQ_O_HI         0x5Cu
+#define CPG_DREC_RATE_O_LO         0x60u
+#define CPG_DREC_RATE_O_HI         0x64u
+#define CPG_DREC_ZERO              0x68u  /* words 26 to 31 read 0 */
+
+#define CPG_DREC_CHANNEL_SHIFT            0
+#define CPG_DREC_CHANNEL_MASK             0x0000003Fu
+#define CPG_DREC_RUN_SHIFT                8
+#define CPG_DREC_RUN_MASK                 0x0000FF00u
+#define CPG_DREC_SEQ_SHIFT                16
+#define CPG_DREC_SEQ_MASK                 0x00FF0000u
+#define CPG_DREC_AIDING_SHIFT             24
+#define CPG_DREC_AIDING_MASK              0x0F000000u
+#define CPG_DREC_GATE_PLL                 0x10000000u
+#define CPG_DREC_GATE_FLL                 0x20000000u
+#define CPG_DREC_GATE_DLL                 0x40000000u
+#define CPG_DREC_FE_VALID                 0x80000000u
+#define CPG_DREC_INT_LEN_SHIFT            0
+#define CPG_DREC_INT_LEN_MASK             0x0000001Fu
+#define CPG_DREC_MODE_SHIFT               5
+#define CPG_DREC_MODE_MASK                0x00000060u
+#define CPG_DREC_WIPED                    0x00000080u
+#define CPG_DREC_LOST_SHIFT               16
+#define CPG_DREC_LOST_MASK                0xFFFF0000u  /* saturates at 65535 */
 
 #endif /* CPG_REGS_H */
