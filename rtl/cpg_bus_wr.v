@@ -2,8 +2,8 @@
 //
 // A client's record is taken through a table lookup that checks for space and
 // reserves the entry at the tail. Taken records are cut into bursts, and the
-// address scheduler picks a record round-robin for every burst, so the two
-// clients interleave. Each burst queues its client and length for the data
+// address scheduler picks a record round-robin for every burst, so the
+// clients' records interleave and a short one never waits behind a whole map. Each burst queues its client and length for the data
 // path and for the response tracker, and the last response of a record queues
 // its commit to the table, which advances the tail or stops the ring.
 `include "cpg_defs.vh"
@@ -51,25 +51,30 @@ module cpg_bus_wr (
 );
 
   localparam NC = `CPG_NUM_WR_CLIENTS;
-  localparam CW = 1;
+  localparam CW = 2;
   localparam RW = `CPG_RING_W;
   localparam BW = `CPG_WR_BEATS_W;
   localparam AW = `CPG_BEAT_ADDR_W;
   localparam DW = `CPG_AXI_DATA_W;
   localparam ORDER_W = CW + 4;
+  localparam [CW-1:0] LAST_CLIENT = NC - 1;
+
+  // Client state is kept for every value of a client number, so a number
+  // that names no client still selects something defined.
+  localparam NP = 1 << CW;
   localparam TRACK_W = CW + 1;
 
   // per-client state
-  reg  [     NC-1:0] client_busy_reg;
-  reg  [     NC-1:0] wait_reg;
-  reg  [     NC-1:0] active_reg;
-  reg  [     AW-1:0] ctx_addr_reg      [0:NC-1];
-  reg  [     AW-9:0] ctx_page_next_reg [0:NC-1];
-  reg  [     NC-1:0] ctx_page_bump_reg;
-  reg  [     BW-1:0] ctx_rem_reg       [0:NC-1];
-  reg  [     RW-1:0] ctx_ring_reg      [0:NC-1];
-  reg  [     NC-1:0] ctx_error_reg;
-  reg  [        1:0] ctx_resp_reg      [0:NC-1];
+  reg  [     NP-1:0] client_busy_reg;
+  reg  [     NP-1:0] wait_reg;
+  reg  [     NP-1:0] active_reg;
+  reg  [     AW-1:0] ctx_addr_reg                                              [0:NP-1];
+  reg  [     AW-9:0] ctx_page_next_reg                                         [0:NP-1];
+  reg  [     NP-1:0] ctx_page_bump_reg;
+  reg  [     BW-1:0] ctx_rem_reg                                               [0:NP-1];
+  reg  [     RW-1:0] ctx_ring_reg                                              [0:NP-1];
+  reg  [     NP-1:0] ctx_error_reg;
+  reg  [        1:0] ctx_resp_reg                                              [0:NP-1];
 
   // table port
   wire               port_free;
@@ -81,7 +86,7 @@ module cpg_bus_wr (
   reg  [     CW-1:0] last_burst_reg;
   reg  [        3:0] w_count_reg;
 
-  wire [     NC-1:0] eligible;
+  wire [     NP-1:0] eligible;
   reg                pick_valid;
   reg  [     CW-1:0] pick;
 
@@ -104,26 +109,40 @@ module cpg_bus_wr (
   wire               b_take;
 
   // The commit queue holds one entry per client at most, so it never fills.
+  // Its depth is rounded up to four.
   // The other queues are flow-controlled by their ready outputs alone.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        2:0] order_count;
   wire [        1:0] wbuf_count;
   wire [        2:0] track_count;
   wire               commit_ready;
-  wire [        1:0] commit_count;
+  wire [        2:0] commit_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign eligible = wr_req_valid & ~client_busy_reg & ~wait_reg & ~wr_req_ready;
+  // client ports padded to every client number
+  wire [     NP-1:0] req_valid_pad = {{(NP - NC) {1'b0}}, wr_req_valid};
+  wire [     NP-1:0] req_ready_pad = {{(NP - NC) {1'b0}}, wr_req_ready};
+  wire [  NP*RW-1:0] req_ring_pad = {{((NP - NC) * RW) {1'b0}}, wr_req_ring};
+  wire [  NP*BW-1:0] req_beats_pad = {{((NP - NC) * BW) {1'b0}}, wr_req_beats};
+  wire [     NP-1:0] data_valid_pad = {{(NP - NC) {1'b0}}, wr_data_valid};
+  wire [  NP*DW-1:0] data_pad = {{((NP - NC) * DW) {1'b0}}, wr_data};
+
+  assign eligible = req_valid_pad & ~client_busy_reg & ~wait_reg & ~req_ready_pad;
 
   // round-robin after the last client served
+  reg [CW-1:0] pick_candidate;
+  integer k;
+
   always @(*) begin
-    pick_valid = 1'b0;
-    pick       = last_client;
-    if (eligible[~last_client]) begin
-      pick_valid = 1'b1;
-      pick       = ~last_client;
-    end else if (eligible[last_client]) begin
-      pick_valid = 1'b1;
+    pick_valid     = 1'b0;
+    pick           = last_client;
+    pick_candidate = last_client;
+    for (k = 0; k < NC; k = k + 1) begin
+      pick_candidate = (pick_candidate == LAST_CLIENT) ? {CW{1'b0}} : pick_candidate + 1'b1;
+      if (!pick_valid && eligible[pick_candidate]) begin
+        pick_valid = 1'b1;
+        pick       = pick_candidate;
+      end
     end
   end
 
@@ -140,8 +159,8 @@ module cpg_bus_wr (
       .rst_n        (rst_n),
       .pick_valid   (pick_valid),
       .pick         (pick),
-      .pick_ring    (wr_req_ring[pick*RW+:RW]),
-      .pick_size    (wr_req_beats[pick*BW+:BW]),
+      .pick_ring    (req_ring_pad[pick*RW+:RW]),
+      .pick_size    (req_beats_pad[pick*BW+:BW]),
       .commit_valid (commit_valid),
       .commit_client(commit_client),
       .commit_ring  (ctx_ring_reg[commit_client]),
@@ -173,14 +192,18 @@ module cpg_bus_wr (
   wire          aw_load;
   wire          record_end;
 
+  reg  [CW-1:0] burst_candidate;
+
   always @(*) begin
-    burst_valid  = 1'b0;
-    burst_client = last_burst_reg;
-    if (active_reg[~last_burst_reg]) begin
-      burst_valid  = 1'b1;
-      burst_client = ~last_burst_reg;
-    end else if (active_reg[last_burst_reg]) begin
-      burst_valid = 1'b1;
+    burst_valid     = 1'b0;
+    burst_client    = last_burst_reg;
+    burst_candidate = last_burst_reg;
+    for (k = 0; k < NC; k = k + 1) begin
+      burst_candidate = (burst_candidate == LAST_CLIENT) ? {CW{1'b0}} : burst_candidate + 1'b1;
+      if (!burst_valid && active_reg[burst_candidate]) begin
+        burst_valid  = 1'b1;
+        burst_client = burst_candidate;
+      end
     end
   end
 
@@ -209,12 +232,12 @@ module cpg_bus_wr (
   // client handshakes, bursts and completions
   always @(posedge clk) begin
     if (!rst_n) begin
-      client_busy_reg <= {NC{1'b0}};
-      wait_reg        <= {NC{1'b0}};
-      active_reg      <= {NC{1'b0}};
+      client_busy_reg <= {NP{1'b0}};
+      wait_reg        <= {NP{1'b0}};
+      active_reg      <= {NP{1'b0}};
       wr_req_ready    <= {NC{1'b0}};
       wr_done_valid   <= {NC{1'b0}};
-      ctx_error_reg   <= {NC{1'b0}};
+      ctx_error_reg   <= {NP{1'b0}};
       last_burst_reg  <= {CW{1'b0}};
       aw_valid        <= 1'b0;
     end else begin
@@ -222,7 +245,7 @@ module cpg_bus_wr (
       wr_done_valid <= {NC{1'b0}};
 
       if (commit_done) begin
-        wait_reg <= {NC{1'b0}};
+        wait_reg <= {NP{1'b0}};
       end
 
       if (port_free && !commit_valid && pick_valid) begin
@@ -274,7 +297,7 @@ module cpg_bus_wr (
   integer c;
 
   always @(posedge clk) begin
-    for (c = 0; c < NC; c = c + 1) begin
+    for (c = 0; c < NP; c = c + 1) begin
       ctx_page_bump_reg[c] <= aw_load && burst_low_sum[8] && (burst_client == c[CW-1:0]);
       if (ctx_page_bump_reg[c]) begin
         ctx_page_next_reg[c] <= ctx_page_next_reg[c] + 1'b1;
@@ -319,18 +342,18 @@ module cpg_bus_wr (
   );
 
   // write data
-  wire          w_client;
+  wire [CW-1:0] w_client;
   wire [   3:0] w_len;
   wire          w_buffer_ready;
   wire          w_push;
   wire          w_end;
   wire [DW-1:0] w_beat;
 
-  assign w_client = order_out[ORDER_W-1];
+  assign w_client = order_out[ORDER_W-1-:CW];
   assign w_len    = order_out[3:0];
   assign w_end    = (w_count_reg == w_len);
-  assign w_beat   = wr_data[w_client*DW+:DW];
-  assign w_push   = order_valid & w_buffer_ready & wr_data_valid[w_client];
+  assign w_beat   = data_pad[w_client*DW+:DW];
+  assign w_push   = order_valid & w_buffer_ready & data_valid_pad[w_client];
   assign order_pop = w_push & w_end;
 
   generate
@@ -386,8 +409,8 @@ module cpg_bus_wr (
 
   cpg_fifo_sync #(
       .WIDTH  (CW),
-      .DEPTH  (NC),
-      .COUNT_W(2)
+      .DEPTH  (4),
+      .COUNT_W(3)
   ) u_commit (
       .clk    (clk),
       .rst_n  (rst_n),
