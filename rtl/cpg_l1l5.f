@@ -59,6 +59,7 @@ cpg_gen_nco_jump.v
 cpg_gen_replica.v
 cpg_gen_tcfg.v
 cpg_loop.v
+cpg_loop_aiding.v
 cpg_loop_assist.v
 cpg_loop_cn0.v
 cpg_loop_cordic.v
@@ -72,6 +73,7 @@ cpg_loop_lindiv.v
 cpg_loop_lock.v
 cpg_loop_log.v
 cpg_loop_mult.v
+cpg_loop_record.v
 cpg_loop_regs.v
 cpg_loop_scale.v
 cpg_loop_stats.v

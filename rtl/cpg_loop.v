@@ -2,6 +2,8 @@
 // wipes and sums them into integrations, and complete integrations through the
 // integration stage, which writes the channel's correction and status. The
 // channel's run, mode and sticky status live here, next to the command port.
+// The aiding words sit beside them, and discriminator records leave through a
+// FIFO to the bus writer.
 `include "cpg_defs.vh"
 `include "cpg_loop_defs.vh"
 
@@ -41,6 +43,13 @@ module cpg_loop #(
     input [ `CPG_RUN_W-1:0] loop_cmd_run,
     input [            1:0] loop_cmd_kind,
     input [`CPG_MODE_W-1:0] loop_cmd_mode,
+    input [ `CPG_AID_W-1:0] loop_cmd_aiding,
+
+    // AIDING commands from channel control
+    input                    loop_aid_valid,
+    input [   `CPG_CH_W-1:0] loop_aid_channel,
+    input [  `CPG_AID_W-1:0] loop_aid_word,
+    input [`CPG_BLOCK_W-1:0] loop_aid_block,
 
     // loop status
     output                    lstat_valid,
@@ -57,7 +66,19 @@ module cpg_loop #(
     input                        rd_data_last,
     input                        rd_done_valid,
     input  [`CPG_RD_COUNT_W-1:0] rd_done_count,
-    input                        rd_done_error
+    input                        rd_done_error,
+
+    // discriminator record writes
+    output                       wr_req_valid,
+    input                        wr_req_ready,
+    input                        wr_req_accept,
+    output [    `CPG_RING_W-1:0] wr_req_ring,
+    output [`CPG_WR_BEATS_W-1:0] wr_req_beats,
+    output                       wr_data_valid,
+    input                        wr_data_ready,
+    output [`CPG_AXI_DATA_W-1:0] wr_data,
+    input                        wr_done_valid,
+    input                        wr_done_error
 );
 
   localparam NUM_CH = L5_EN ? `CPG_MAX_CH : `CPG_NUM_L1_CH;
@@ -83,6 +104,7 @@ module cpg_loop #(
   reg [NUM_CH-1:0] underrun_reg;
   reg [NUM_CH-1:0] in_underrun_reg;
   reg [NUM_CH-1:0] fallback_reg;
+  reg [NUM_CH-1:0] mismatch_reg;
   reg irq_underrun_reg;
   reg irq_mismatch_reg;
 
@@ -100,6 +122,7 @@ module cpg_loop #(
   wire done_valid;
   wire [CW-1:0] done_channel;
   wire mismatch_valid;
+  wire fallback_valid;
   wire underrun_valid;
   wire wiped_valid;
   wire [CW-1:0] event_channel;
@@ -126,6 +149,17 @@ module cpg_loop #(
   wire fetch_error;
   wire [NUM_CH-1:0] bit_sync;
   wire [5*NUM_CH-1:0] bit_edge;
+  wire use_valid;
+  wire [CW-1:0] use_channel;
+  wire [`CPG_BLOCK_W-1:0] use_block;
+  wire [`CPG_AID_W-1:0] use_word;
+  wire [CW-1:0] aiding_channel;
+  wire [8:0] aiding_status;
+  wire rec_valid;
+  wire [`CPG_DREC_W-1:0] rec_data;
+  wire irq_record;
+  wire [31:0] records_count;
+  wire [31:0] records_lost;
 
   // Settings
   wire [3:0] cn0_avg;
@@ -154,6 +188,7 @@ module cpg_loop #(
       underrun_reg     <= {NUM_CH{1'b0}};
       in_underrun_reg  <= {NUM_CH{1'b0}};
       fallback_reg     <= {NUM_CH{1'b0}};
+      mismatch_reg     <= {NUM_CH{1'b0}};
       irq_underrun_reg <= 1'b0;
       irq_mismatch_reg <= 1'b0;
       for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -194,6 +229,7 @@ module cpg_loop #(
         end
         if (clear_mismatch_valid && write_channel == c[CW-1:0]) begin
           fallback_reg[c] <= 1'b0;
+          mismatch_reg[c] <= 1'b0;
         end
         if (wiped_valid && event_channel == c[CW-1:0]) begin
           in_underrun_reg[c] <= 1'b0;
@@ -203,12 +239,16 @@ module cpg_loop #(
           underrun_reg[c]    <= 1'b0;
           in_underrun_reg[c] <= 1'b0;
           fallback_reg[c]    <= 1'b0;
+          mismatch_reg[c]    <= 1'b0;
         end
         if (underrun_valid && event_channel == c[CW-1:0]) begin
           underrun_reg[c]    <= 1'b1;
           in_underrun_reg[c] <= 1'b1;
         end
         if (mismatch_valid && done_channel == c[CW-1:0]) begin
+          mismatch_reg[c] <= 1'b1;
+        end
+        if (fallback_valid && done_channel == c[CW-1:0]) begin
           fallback_reg[c] <= 1'b1;
         end
       end
@@ -268,7 +308,11 @@ module cpg_loop #(
       .bit_sync            (bit_sync),
       .bit_edge            (bit_edge),
       .underrun_sticky     (underrun_reg),
-      .fallback            (fallback_reg),
+      .mismatch_sticky     (mismatch_reg),
+      .aiding_channel      (aiding_channel),
+      .aiding_status       (aiding_status),
+      .records_count       (records_count),
+      .records_lost        (records_lost),
       .start_valid         (start_valid),
       .start_channel       (loop_cmd_channel),
       .lstat_valid         (lstat_valid),
@@ -412,7 +456,60 @@ module cpg_loop #(
       .done_valid       (done_valid),
       .done_channel     (done_channel),
       .mismatch_valid   (mismatch_valid),
-      .count_integration(count_events[`CPG_LOOP_CNT_INTEGRATIONS])
+      .fallback_valid   (fallback_valid),
+      .count_integration(count_events[`CPG_LOOP_CNT_INTEGRATIONS]),
+      .use_valid        (use_valid),
+      .use_channel      (use_channel),
+      .use_block        (use_block),
+      .use_word         (use_word),
+      .rec_valid        (rec_valid),
+      .rec_data         (rec_data)
+  );
+
+  // Aiding words in force and pending
+  cpg_loop_aiding #(
+      .NUM_CH(NUM_CH)
+  ) u_aiding (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_valid     (command_ok),
+      .cmd_channel   (loop_cmd_channel),
+      .cmd_kind      (loop_cmd_kind),
+      .cmd_aiding    (loop_cmd_aiding),
+      .aid_valid     (loop_aid_valid && (loop_aid_channel < NUM_CH)),
+      .aid_channel   (loop_aid_channel),
+      .aid_word      (loop_aid_word),
+      .aid_block     (loop_aid_block),
+      .time_break    (time_break),
+      .use_valid     (use_valid),
+      .use_channel   (use_channel),
+      .use_block     (use_block),
+      .use_word      (use_word),
+      .status_channel(aiding_channel),
+      .status_data   (aiding_status)
+  );
+
+  // Record FIFO and bus writes
+  cpg_loop_record #(
+      .NUM_CH(NUM_CH)
+  ) u_record (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rec_valid    (rec_valid),
+      .rec_data     (rec_data),
+      .wr_req_valid (wr_req_valid),
+      .wr_req_ready (wr_req_ready),
+      .wr_req_accept(wr_req_accept),
+      .wr_req_ring  (wr_req_ring),
+      .wr_req_beats (wr_req_beats),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data      (wr_data),
+      .wr_done_valid(wr_done_valid),
+      .wr_done_error(wr_done_error),
+      .irq_record   (irq_record),
+      .records_count(records_count),
+      .records_lost (records_lost)
   );
 
   // Correction table
@@ -433,6 +530,7 @@ module cpg_loop #(
 
   // Interrupts
   assign irq_event = ({{(`CPG_IRQ_W - 1) {1'b0}}, irq_underrun_reg} << `CPG_IRQ_ASSIST_UNDERRUN) |
-      ({{(`CPG_IRQ_W - 1) {1'b0}}, irq_mismatch_reg} << `CPG_IRQ_WIPE_MISMATCH);
+      ({{(`CPG_IRQ_W - 1) {1'b0}}, irq_mismatch_reg} << `CPG_IRQ_WIPE_MISMATCH) |
+      ({{(`CPG_IRQ_W - 1) {1'b0}}, irq_record} << `CPG_IRQ_DISC_RECORD);
 
 endmodule

@@ -18,7 +18,7 @@
 `define CPG_LOOP_COUNT_W 32
 
 // integration record, intake to integration stage
-`define CPG_LOOP_REC_W 414
+`define CPG_LOOP_REC_W 670
 `define CPG_LOOP_REC_E_I 40:0
 `define CPG_LOOP_REC_E_Q 81:41
 `define CPG_LOOP_REC_P_I 122:82
@@ -35,6 +35,11 @@
 `define CPG_LOOP_REC_WIPED 411
 `define CPG_LOOP_REC_UNDERRUN 412
 `define CPG_LOOP_REC_BIT_SYNC 413
+`define CPG_LOOP_REC_BLOCK 445:414
+`define CPG_LOOP_REC_COUNT 509:446
+`define CPG_LOOP_REC_FREQ_O 573:510
+`define CPG_LOOP_REC_RATE_O 637:574
+`define CPG_LOOP_REC_CODE_DLL 669:638
 
 // intake state word, one per channel
 `define CPG_LOOP_IST_W 530
@@ -90,6 +95,8 @@
 `define CPG_LOOP_REG_UNDERRUNS 8'h38
 `define CPG_LOOP_REG_MISMATCHES 8'h3c
 `define CPG_LOOP_REG_FETCH_ERRORS 8'h40
+`define CPG_LOOP_REG_RECORDS 8'h44
+`define CPG_LOOP_REG_RECORDS_LOST 8'h48
 
 // counter indices
 `define CPG_LOOP_NUM_COUNTERS 9
@@ -118,6 +125,7 @@
 `define CPG_LOOP_CH_SHIFT_FD 4'd12
 `define CPG_LOOP_CH_STATUS 4'd13
 `define CPG_LOOP_CH_LSTAT 4'd14
+`define CPG_LOOP_CH_AIDING 4'd15
 
 // CTRL and STATUS fields
 `define CPG_LOOP_CTRL_INT_LEN 4:0

@@ -20,9 +20,9 @@ module cpg_loop_disc (
     input                       wiped,
     input [`CPG_LOOP_LEN_W-1:0] length,
     input [               31:0] end_period,
-    input                       pll_terms,
-    input                       fll_terms,
-    input                       loop_on,
+    input                       gate_pll,
+    input                       gate_fll,
+    input                       gate_dll,
 
     // state before it
     input [`CPG_LOOP_SUM_W-1:0] amp_read,
@@ -42,6 +42,8 @@ module cpg_loop_disc (
     output [`CPG_LOOP_ANGLE_W-1:0] fe,
     output                         fe_valid,
     output                         four_quadrant,
+    output [`CPG_LOOP_ANGLE_W-1:0] phi,
+    output [  `CPG_LOOP_DLL_W-1:0] code,
     output [`CPG_LOOP_ANGLE_W-1:0] pk,
     output [`CPG_LOOP_ANGLE_W-1:0] fk,
     output [  `CPG_LOOP_DLL_W-1:0] dk
@@ -204,18 +206,24 @@ module cpg_loop_disc (
       .quotient   (code_error)
   );
 
-  // Filter inputs, taken as the dividers finish
+  // Errors and filter inputs, taken as the dividers finish
+  wire [AW-1:0] phi_now = linear ? phase_linear : phi_cordic_reg;
+  wire [`CPG_LOOP_DLL_W-1:0] code_now = code_zero_reg ? {`CPG_LOOP_DLL_W{1'b0}} : code_error;
+  reg [AW-1:0] phi_reg;
+  reg [`CPG_LOOP_DLL_W-1:0] code_reg;
   reg [AW-1:0] pk_reg;
   reg [AW-1:0] fk_reg;
   reg [`CPG_LOOP_DLL_W-1:0] dk_reg;
 
   always @(posedge clk) begin
     if (phase_div_done) begin
-      pk_reg <= !pll_terms ? {AW{1'b0}} : linear ? phase_linear : phi_cordic_reg;
-      fk_reg <= fll_terms ? fe_reg : {AW{1'b0}};
+      phi_reg <= phi_now;
+      pk_reg  <= gate_pll ? phi_now : {AW{1'b0}};
+      fk_reg  <= gate_fll ? fe_reg : {AW{1'b0}};
     end
     if (code_div_done) begin
-      dk_reg <= (!loop_on || code_zero_reg) ? {`CPG_LOOP_DLL_W{1'b0}} : code_error;
+      code_reg <= code_now;
+      dk_reg   <= gate_dll ? code_now : {`CPG_LOOP_DLL_W{1'b0}};
     end
   end
 
@@ -223,6 +231,8 @@ module cpg_loop_disc (
   assign theta_new = theta_reg;
   assign fe = fe_reg;
   assign fe_valid = fe_valid_reg;
+  assign phi = phi_reg;
+  assign code = code_reg;
   assign pk = pk_reg;
   assign fk = fk_reg;
   assign dk = dk_reg;

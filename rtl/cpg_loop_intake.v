@@ -119,7 +119,7 @@ module cpg_loop_intake #(
 
   assign dump_ready = grant;
 
-  // The loop has no use for the epoch index and the other flags
+  // The loop has no use for the other flags
   // verilator lint_off UNUSEDSIGNAL
   reg [`CPG_DUMP_W-1:0] dump_mux;
   wire [17:0] dump_flags = dump_mux[`CPG_DUMP_FLAGS];
@@ -142,6 +142,14 @@ module cpg_loop_intake #(
   reg [`CPG_BLOCK_W-1:0] block_reg;
   reg [2:0] flags_reg;
   reg killed_reg;
+
+  // Closing epoch and offset part, passed on for the discriminator record
+  reg [63:0] epoch_reg;
+  reg band_reg;
+  reg [63:0] freq_offset_reg;
+  reg [63:0] rate_offset_reg;
+  reg [31:0] code_offset_reg;
+  wire [63:0] epoch_count = band_reg ? epoch_reg : {epoch_reg[62:0], 1'b0};
   wire [IDX_W-1:0] index = channel_reg[IDX_W-1:0];
 
   // Channel inputs and flags padded with zeros to every index, so that no read
@@ -442,12 +450,17 @@ module cpg_loop_intake #(
   // Datapath registers
   always @(posedge clk) begin
     if (state_reg == ST_IDLE) begin
-      sums_reg    <= dump_mux[`CPG_DUMP_ACC];
-      channel_reg <= dump_mux[`CPG_DUMP_CHANNEL];
-      run_reg     <= dump_mux[`CPG_DUMP_RUN];
-      period_reg  <= dump_mux[`CPG_DUMP_PERIOD];
-      block_reg   <= dump_mux[`CPG_DUMP_BLOCK];
-      flags_reg   <= dump_flags[`CPG_DFLAG_OVERRUN:`CPG_DFLAG_INVALID];
+      sums_reg        <= dump_mux[`CPG_DUMP_ACC];
+      channel_reg     <= dump_mux[`CPG_DUMP_CHANNEL];
+      run_reg         <= dump_mux[`CPG_DUMP_RUN];
+      period_reg      <= dump_mux[`CPG_DUMP_PERIOD];
+      block_reg       <= dump_mux[`CPG_DUMP_BLOCK];
+      flags_reg       <= dump_flags[`CPG_DFLAG_OVERRUN:`CPG_DFLAG_INVALID];
+      epoch_reg       <= dump_mux[`CPG_DUMP_EPOCH_INDEX];
+      band_reg        <= dump_flags[`CPG_DFLAG_BAND];
+      freq_offset_reg <= dump_mux[`CPG_DUMP_FREQ_O];
+      rate_offset_reg <= dump_mux[`CPG_DUMP_RATE_O];
+      code_offset_reg <= dump_mux[`CPG_DUMP_CODE_DLL];
     end
     if (state_reg == ST_CHECK) begin
       start_sel_reg     <= assist_start_ch;
@@ -474,6 +487,11 @@ module cpg_loop_intake #(
       declare_reg <= searching && declare;
       bin_reg <= bin;
       record_reg <= {
+        code_offset_reg,
+        rate_offset_reg,
+        freq_offset_reg,
+        epoch_count,
+        block_reg,
         index_synced || declare,
         underrun_new,
         wiped_new,

@@ -2,7 +2,9 @@
 // 47 steps in the discriminators, the signal statistics and the loop filters,
 // ending in the lock detectors. The step counter alone decides what each
 // operator works on, because every operator has a fixed latency. The result is
-// a correction entry, a status word and the channel's new state.
+// a correction entry, a status word and the channel's new state. The aiding
+// word of the integration is asked for at step 1 and gates the filter inputs,
+// the wipe fallback and the discriminator record formed at the last step.
 `include "cpg_defs.vh"
 `include "cpg_loop_defs.vh"
 
@@ -39,6 +41,12 @@ module cpg_loop_integ #(
     input [ 7:0] mm_window,
     input [ 7:0] mm_thresh,
 
+    // aiding word of the integration, answered the next cycle
+    output                    use_valid,
+    output [   `CPG_CH_W-1:0] use_channel,
+    output [`CPG_BLOCK_W-1:0] use_block,
+    input  [  `CPG_AID_W-1:0] use_word,
+
     // per-channel coefficient reads, answered the next cycle
     output                      cfg_read_valid,
     output [$clog2(NUM_CH)+3:0] cfg_read_addr,
@@ -54,7 +62,12 @@ module cpg_loop_integ #(
     output                    done_valid,
     output [   `CPG_CH_W-1:0] done_channel,
     output                    mismatch_valid,
-    output                    count_integration
+    output                    fallback_valid,
+    output                    count_integration,
+
+    // discriminator record
+    output                   rec_valid,
+    output [`CPG_DREC_W-1:0] rec_data
 );
 
   localparam CW = `CPG_CH_W;
@@ -210,6 +223,43 @@ module cpg_loop_integ #(
   wire fll_terms = (mode_reg == `CPG_MODE_FLL) || (mode_reg == `CPG_MODE_FLL_PLL);
   wire loop_on = (mode_reg != `CPG_MODE_OFF);
 
+  // Aiding word, asked for once the integration has passed the check. The
+  // gates are registered a step after the answer, long before the dividers
+  // hand over the filter inputs.
+  reg [`CPG_AID_W-1:0] word_reg;
+  reg gate_pll_reg;
+  reg gate_fll_reg;
+  reg gate_dll_reg;
+  reg aided_reg;
+  wire [1:0] carrier = word_reg[`CPG_AID_CARRIER];
+
+  reg use_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      use_valid_reg <= 1'b0;
+    end else begin
+      use_valid_reg <= at_step_0 && current && !hit;
+    end
+  end
+
+  assign use_valid   = use_valid_reg;
+  assign use_channel = channel;
+  assign use_block   = rec_reg[`CPG_LOOP_REC_BLOCK];
+
+  always @(posedge clk) begin
+    if (busy_reg && step_reg == 6'd2) begin
+      word_reg <= use_word;
+    end
+    if (busy_reg && step_reg == 6'd3) begin
+      gate_pll_reg <= (carrier == `CPG_CARRIER_AIDED) ||
+          (carrier == `CPG_CARRIER_SCALAR && pll_terms);
+      gate_fll_reg <= (carrier == `CPG_CARRIER_SCALAR) && fll_terms;
+      gate_dll_reg <= loop_on && !word_reg[`CPG_AID_CODE];
+      aided_reg <= word_reg[`CPG_AID_CODE] || (carrier != `CPG_CARRIER_SCALAR);
+    end
+  end
+
   // Coefficients, one word per step from step 0. The statistics and the
   // filters take their words from the read data a step later.
   reg [3:0] cfg_word;
@@ -239,6 +289,8 @@ module cpg_loop_integ #(
   wire [AW-1:0] fe;
   wire fe_valid;
   wire four_quadrant;
+  wire [AW-1:0] phi;
+  wire [`CPG_LOOP_DLL_W-1:0] code;
   wire [AW-1:0] pk;
   wire [AW-1:0] fk;
   wire [`CPG_LOOP_DLL_W-1:0] dk;
@@ -257,9 +309,9 @@ module cpg_loop_integ #(
       .wiped        (wiped),
       .length       (length),
       .end_period   (end_period),
-      .pll_terms    (pll_terms),
-      .fll_terms    (fll_terms),
-      .loop_on      (loop_on),
+      .gate_pll     (gate_pll_reg),
+      .gate_fll     (gate_fll_reg),
+      .gate_dll     (gate_dll_reg),
       .amp_read     (amp_read),
       .amp_old      (old[`CPG_LOOP_GST_AVG_S]),
       .theta_old    (old[`CPG_LOOP_GST_THETA]),
@@ -273,6 +325,8 @@ module cpg_loop_integ #(
       .fe           (fe),
       .fe_valid     (fe_valid),
       .four_quadrant(four_quadrant),
+      .phi          (phi),
+      .code         (code),
       .pk           (pk),
       .fk           (fk),
       .dk           (dk)
@@ -419,10 +473,11 @@ module cpg_loop_integ #(
   assign lstat_valid = write_state;
   assign lstat_channel = channel;
   assign lstat_data = {
-    8'd0,
+    7'd0,
+    aided_reg,
     !wiped,
     rec_reg[`CPG_LOOP_REC_UNDERRUN],
-    fallback_by_index[index] || fire,
+    fallback_by_index[index] || (fire && !aided_reg),
     lost,
     rec_reg[`CPG_LOOP_REC_BIT_SYNC],
     locks_new[2],
@@ -434,6 +489,45 @@ module cpg_loop_integ #(
   assign done_valid = (busy_reg && step_reg == 6'd0 && (!current || hit)) || finish;
   assign done_channel = channel;
   assign mismatch_valid = write_state && fire;
+  assign fallback_valid = write_state && fire && !aided_reg;
   assign count_integration = write_state;
+
+  // Discriminator record, wired from this integration's registers at the last
+  // step. The record unit takes it in the cycle of rec_valid.
+  reg [`CPG_DREC_W-1:0] drec;
+
+  always @(*) begin
+    drec                      = {`CPG_DREC_W{1'b0}};
+    drec[`CPG_DREC_CHANNEL]   = channel;
+    drec[`CPG_DREC_RUN]       = rec_reg[`CPG_LOOP_REC_RUN];
+    drec[`CPG_DREC_SEQ]       = seq_new;
+    drec[`CPG_DREC_AIDING]    = word_reg;
+    drec[`CPG_DREC_GATE_PLL]  = gate_pll_reg;
+    drec[`CPG_DREC_GATE_FLL]  = gate_fll_reg;
+    drec[`CPG_DREC_GATE_DLL]  = gate_dll_reg;
+    drec[`CPG_DREC_FE_VALID]  = fe_valid;
+    drec[`CPG_DREC_INT_LEN]   = length;
+    drec[`CPG_DREC_MODE]      = mode_reg;
+    drec[`CPG_DREC_WIPED]     = wiped;
+    drec[`CPG_DREC_LSTAT]     = lstat_data;
+    drec[`CPG_DREC_BLOCK]     = rec_reg[`CPG_LOOP_REC_BLOCK];
+    drec[`CPG_DREC_COUNT]     = rec_reg[`CPG_LOOP_REC_COUNT];
+    drec[`CPG_DREC_PERIOD]    = end_period;
+    drec[`CPG_DREC_PHI]       = {{(32 - AW) {phi[AW-1]}}, phi};
+    drec[`CPG_DREC_FE]        = {{(32 - AW) {fe[AW-1]}}, fe};
+    drec[`CPG_DREC_DISC_CODE] = {{(32 - `CPG_LOOP_DLL_W) {code[`CPG_LOOP_DLL_W-1]}}, code};
+    drec[`CPG_DREC_PROMPT_I]  = {{(64 - SW) {p_i[SW-1]}}, p_i};
+    drec[`CPG_DREC_PROMPT_Q]  = {{(64 - SW) {p_q[SW-1]}}, p_q};
+    drec[`CPG_DREC_NOISE]     = avg_n_new;
+    drec[`CPG_DREC_DFREQ]     = d_freq;
+    drec[`CPG_DREC_DRATE]     = {{(64 - `CPG_CORR_DRATE_W) {d_rate[`CPG_CORR_DRATE_W-1]}}, d_rate};
+    drec[`CPG_DREC_DCODE]     = d_code;
+    drec[`CPG_DREC_CODE_DLL]  = rec_reg[`CPG_LOOP_REC_CODE_DLL];
+    drec[`CPG_DREC_FREQ_O]    = rec_reg[`CPG_LOOP_REC_FREQ_O];
+    drec[`CPG_DREC_RATE_O]    = rec_reg[`CPG_LOOP_REC_RATE_O];
+  end
+
+  assign rec_valid = write_state && word_reg[`CPG_AID_RECORD];
+  assign rec_data  = drec;
 
 endmodule

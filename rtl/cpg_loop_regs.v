@@ -55,12 +55,20 @@ module cpg_loop_regs #(
     input [            NUM_CH-1:0] bit_sync,
     input [          5*NUM_CH-1:0] bit_edge,
     input [            NUM_CH-1:0] underrun_sticky,
-    input [            NUM_CH-1:0] fallback,
+    input [            NUM_CH-1:0] mismatch_sticky,
     input                          start_valid,
     input [         `CPG_CH_W-1:0] start_channel,
     input                          lstat_valid,
     input [         `CPG_CH_W-1:0] lstat_channel,
     input [      `CPG_LSTAT_W-1:0] lstat_data,
+
+    // aiding words, answered within two cycles
+    output [`CPG_CH_W-1:0] aiding_channel,
+    input  [          8:0] aiding_status,
+
+    // record counts
+    input [31:0] records_count,
+    input [31:0] records_lost,
 
     // counter events
     input [`CPG_LOOP_NUM_COUNTERS-1:0] count_events
@@ -74,10 +82,12 @@ module cpg_loop_regs #(
   localparam [IDX_W-1:0] LAST_INDEX = LAST_CH_WORD[IDX_W-1:0];
   localparam SPAN = 1 << IDX_W;
 
-  localparam [1:0] RSP_IDLE = 2'd0;
-  localparam [1:0] RSP_READY = 2'd1;
-  localparam [1:0] RSP_CFG = 2'd2;
-  localparam [1:0] RSP_LSTAT = 2'd3;
+  localparam [2:0] RSP_IDLE = 3'd0;
+  localparam [2:0] RSP_READY = 3'd1;
+  localparam [2:0] RSP_CFG = 3'd2;
+  localparam [2:0] RSP_LSTAT = 3'd3;
+  localparam [2:0] RSP_AIDING = 3'd4;
+  localparam [2:0] RSP_AIDING_DATA = 3'd5;
 
   // Decode
   wire channel_region = (reg_req_addr[15:12] == 4'h6);
@@ -110,7 +120,8 @@ module cpg_loop_regs #(
   reg [31:0] assist_start_reg[0:NUM_CH-1];
 
   // Response
-  reg [1:0] rsp_state_reg;
+  reg [2:0] rsp_state_reg;
+  reg [CW-1:0] aiding_channel_reg;
   reg rsp_valid_reg;
   reg [31:0] rsp_data_reg;
   reg rsp_error_reg;
@@ -169,6 +180,14 @@ module cpg_loop_regs #(
         global_read      = counter_reg[`CPG_LOOP_CNT_FETCH_ERRORS];
         global_read_only = 1'b1;
       end
+      `CPG_LOOP_REG_RECORDS: begin
+        global_read      = records_count;
+        global_read_only = 1'b1;
+      end
+      `CPG_LOOP_REG_RECORDS_LOST: begin
+        global_read      = records_lost;
+        global_read_only = 1'b1;
+      end
       default:                 global_mapped = 1'b0;
     endcase
   end
@@ -200,16 +219,19 @@ module cpg_loop_regs #(
         channel_read[21:17] = bit_edge_by_index[index*5+:5];
         channel_read[`CPG_LOOP_STATUS_UNDERRUN] =
             (index <= LAST_INDEX) ? underrun_sticky[index] : 1'b0;
-        channel_read[`CPG_LOOP_STATUS_MISMATCH] = (index <= LAST_INDEX) ? fallback[index] : 1'b0;
+        channel_read[`CPG_LOOP_STATUS_MISMATCH] =
+            (index <= LAST_INDEX) ? mismatch_sticky[index] : 1'b0;
       end
     endcase
   end
 
   // Request classes
-  wire mapped_channel = channel_region && channel_ok && (word != 4'd3) && (word != 4'd15);
+  wire mapped_channel = channel_region && channel_ok && (word != 4'd3);
   wire is_cfg = channel_region && channel_ok && cfg_word;
   wire is_lstat = channel_region && channel_ok && (word == `CPG_LOOP_CH_LSTAT);
-  wire request_error = channel_region ? (!mapped_channel || (reg_req_write && is_lstat)) :
+  wire is_aiding = channel_region && channel_ok && (word == `CPG_LOOP_CH_AIDING);
+  wire request_error = channel_region ?
+      (!mapped_channel || (reg_req_write && (is_lstat || is_aiding))) :
       (!global_mapped || (reg_req_write && global_read_only));
 
   // Coefficient RAM, one 32-bit word per register, sixteen words per channel
@@ -324,6 +346,9 @@ module cpg_loop_regs #(
               rsp_data_reg  <= 32'd0;
             end else if (is_cfg) begin
               rsp_state_reg <= RSP_CFG;
+            end else if (is_aiding) begin
+              rsp_state_reg      <= RSP_AIDING;
+              aiding_channel_reg <= channel;
             end else if (is_lstat) begin
               rsp_state_reg       <= RSP_LSTAT;
               lstat_seen_read_reg <= (index <= LAST_INDEX) ? lstat_seen_reg[index] : 1'b0;
@@ -377,6 +402,14 @@ module cpg_loop_regs #(
             rsp_state_reg <= RSP_IDLE;
           end
         end
+        RSP_AIDING: begin
+          rsp_state_reg <= RSP_AIDING_DATA;
+        end
+        RSP_AIDING_DATA: begin
+          rsp_valid_reg <= 1'b1;
+          rsp_data_reg  <= {23'd0, aiding_status};
+          rsp_state_reg <= RSP_IDLE;
+        end
         default: begin
           rsp_valid_reg <= 1'b1;
           rsp_data_reg  <= lstat_seen_read_reg ? lstat_ram_data : 32'd0;
@@ -398,6 +431,7 @@ module cpg_loop_regs #(
   assign clear_mismatch_valid = channel_write && (word == `CPG_LOOP_CH_STATUS) &&
       reg_req_wdata[`CPG_LOOP_STATUS_MISMATCH];
   assign write_channel = channel;
+  assign aiding_channel = aiding_channel_reg;
 
   // Outputs
   assign reg_rsp_valid = rsp_valid_reg;

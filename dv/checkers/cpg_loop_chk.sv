@@ -3,30 +3,47 @@
 module cpg_loop_chk #(
     parameter L5_EN = 0
 ) (
-    input        clk,
-    input        rst_n,
-    input        reg_req_valid,
-    input        reg_rsp_valid,
-    input [19:0] irq_event,
-    input [ 3:0] dump_valid,
-    input [ 3:0] dump_ready,
-    input [ 3:0] dump_pending,
-    input [ 3:0] ctab_req_valid,
-    input [ 3:0] ctab_req_ready,
-    input [ 3:0] ctab_rsp_valid,
-    input        lstat_valid,
-    input        rd_req_valid,
-    input        rd_req_ready,
-    input [ 7:0] rd_req_ring,
-    input [ 4:0] rd_req_count,
-    input        rd_done_valid,
-    input        integ_busy,
-    input [ 5:0] integ_step,
-    input        cordic_done,
-    input        phase_div_done,
-    input        code_div_done,
-    input        corr_valid,
-    input [ 1:0] corr_mode
+    input                         clk,
+    input                         rst_n,
+    input                         reg_req_valid,
+    input                         reg_rsp_valid,
+    input [                 19:0] irq_event,
+    input [                  3:0] dump_valid,
+    input [                  3:0] dump_ready,
+    input [                  3:0] dump_pending,
+    input [                  3:0] ctab_req_valid,
+    input [                  3:0] ctab_req_ready,
+    input [                  3:0] ctab_rsp_valid,
+    input                         lstat_valid,
+    input                         rd_req_valid,
+    input                         rd_req_ready,
+    input [                  7:0] rd_req_ring,
+    input [                  4:0] rd_req_count,
+    input                         rd_done_valid,
+    input                         integ_busy,
+    input [                  5:0] integ_step,
+    input                         cordic_done,
+    input                         phase_div_done,
+    input                         code_div_done,
+    input                         corr_valid,
+    input [                  1:0] corr_mode,
+    input [(L5_EN ? 36 : 24)-1:0] active,
+    input                         use_valid,
+    input [                  5:0] use_channel,
+    input                         rec_valid,
+    input [                  3:0] rec_word,
+    input [                  5:0] rec_channel,
+    input                         mismatch_valid,
+    input                         fallback_valid,
+    input                         rec_drop,
+    input                         wr_req_valid,
+    input                         wr_req_ready,
+    input                         wr_req_accept,
+    input [                  7:0] wr_req_ring,
+    input [                 13:0] wr_req_beats,
+    input                         wr_data_valid,
+    input                         wr_data_ready,
+    input                         wr_done_valid
 );
 
   localparam int NUM_CH = L5_EN ? 36 : 24;
@@ -138,7 +155,7 @@ module cpg_loop_chk #(
   else $error("two status words in a row");
 
   irq_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) (irq_event & ~20'h00060) == 20'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_event & ~20'h80060) == 20'd0)
   else $error("interrupt event on bits %h", irq_event);
 
   // The integration schedule relies on fixed operator latencies
@@ -160,7 +177,86 @@ module cpg_loop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) corr_valid |-> corr_mode != 2'd0)
   else $error("correction written in mode OFF");
 
+  // The aiding word is asked for exactly once per integration that passed the
+  // check, at step 1, and a record leaves only with a status word whose
+  // integration used a word with RECORD set
+  use_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      use_valid == (integ_busy && integ_step == 6'd1))
+  else $error("aiding word asked for at step %0d", integ_step);
+
+  use_channel_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) use_valid |-> int'(use_channel) < NUM_CH)
+  else $error("aiding word asked for channel %0d", use_channel);
+
+  record_with_status :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> lstat_valid && rec_word[3])
+  else $error("record without a status word or without RECORD");
+
+  record_every_time :
+  assert property (@(posedge clk) disable iff (!rst_n) lstat_valid && rec_word[3] |-> rec_valid)
+  else $error("integration with RECORD set formed no record");
+
+  wire [63:0] active_wide = 64'(active);
+
+  record_active :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> int'(rec_channel) < NUM_CH && active_wide[rec_channel])
+  else $error("record of inactive channel %0d", rec_channel);
+
+  fallback_only_on_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n) fallback_valid |-> mismatch_valid)
+  else $error("wipe fallback without a mismatch detection");
+
+  // Record writes: one request at a time, held until taken, eight beats to ring
+  // 132 after an accept and nothing after a refusal
+  bit wr_open;
+  int wr_beats;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_open  <= 1'b0;
+      wr_beats <= 0;
+    end else begin
+      if (wr_req_valid && wr_req_ready && wr_req_accept) begin
+        wr_open  <= 1'b1;
+        wr_beats <= 0;
+      end
+      if (wr_data_valid && wr_data_ready) wr_beats <= wr_beats + 1;
+      if (wr_done_valid) wr_open <= 1'b0;
+    end
+  end
+
+  wr_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid && !wr_req_ready |=> wr_req_valid)
+  else $error("record request dropped before it was taken");
+
+  wr_req_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid |-> wr_req_ring == 8'd132 && wr_req_beats == 14'd8)
+  else $error("record request for ring %0d with %0d beats", wr_req_ring, wr_req_beats);
+
+  wr_req_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid |-> !wr_open)
+  else $error("record request while one is open");
+
+  wr_data_open :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_data_valid |-> wr_open && wr_beats < 8)
+  else $error("record beat outside an accepted record");
+
   // Cover points
+  cover_record :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_valid);
+
+  cover_record_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_drop);
+
+  cover_record_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_req_valid && wr_req_ready && !wr_req_accept);
+
+  cover_aided_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) mismatch_valid && !fallback_valid);
+
   cover_mismatch :
   cover property (@(posedge clk) disable iff (!rst_n) irq_event[6]);
 
@@ -201,7 +297,24 @@ bind cpg_loop cpg_loop_chk #(
     .phase_div_done(u_integ.u_disc.phase_div_done),
     .code_div_done (u_integ.u_disc.code_div_done),
     .corr_valid    (u_integ.corr_valid),
-    .corr_mode     (u_integ.mode_reg)
+    .corr_mode     (u_integ.mode_reg),
+    .active        (active_reg),
+    .use_valid     (u_integ.use_valid),
+    .use_channel   (u_integ.use_channel),
+    .rec_valid     (u_integ.rec_valid),
+    .rec_word      (u_integ.word_reg),
+    .rec_channel   (u_integ.channel),
+    .mismatch_valid(u_integ.mismatch_valid),
+    .fallback_valid(u_integ.fallback_valid),
+    .rec_drop      (u_record.in_drop_reg),
+    .wr_req_valid  (wr_req_valid),
+    .wr_req_ready  (wr_req_ready),
+    .wr_req_accept (wr_req_accept),
+    .wr_req_ring   (wr_req_ring),
+    .wr_req_beats  (wr_req_beats),
+    .wr_data_valid (wr_data_valid),
+    .wr_data_ready (wr_data_ready),
+    .wr_done_valid (wr_done_valid)
 );
 
 // Correction table contents: a lookup answers with the entry last written to

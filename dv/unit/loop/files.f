@@ -19,6 +19,8 @@
 ../../../rtl/cpg_loop_filter.v
 ../../../rtl/cpg_loop_integ.v
 ../../../rtl/cpg_loop_regs.v
+../../../rtl/cpg_loop_aiding.v
+../../../rtl/cpg_loop_record.v
 ../../../rtl/cpg_loop.v
 ../../checkers/cpg_fifo_sync_chk.sv
 ../../checkers/cpg_loop_chk.sv

@@ -126,8 +126,8 @@ class loop_corr_model;
     return (delta_phi - real'(whole)) - real'(frac[63:11]) * (2.0 ** -53);
   endfunction
 
-  // Next dump of channel ch, run rn; returns the 592-bit dump word
-  function bit [591:0] next_dump(int ch, bit [7:0] rn, bit [17:0] flags);
+  // Next dump of channel ch, run rn; returns the dump word with the offset part
+  function bit [751:0] next_dump(int ch, bit [7:0] rn, bit [17:0] flags);
     real re;
     real im;
     real err_sum;
@@ -144,7 +144,7 @@ class loop_corr_model;
     real true_rate;
     int s;
     real g0i, g0q, g1i, g1q, g2i, g2q, gni, gnq, rho, w;
-    bit [591:0] d;
+    bit [751:0] d;
     longint v[12];
     bit epoch;
 
@@ -244,6 +244,9 @@ class loop_corr_model;
     d[541:478] = 64'(sample);
     d[573:542] = 32'(sample >> 10);
     d[591:574] = flags;
+    d[655:592] = freq_off;
+    d[719:656] = rate_off;
+    d[751:720] = code_dll[31:0];
     period++;
     return d;
   endfunction

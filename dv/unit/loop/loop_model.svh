@@ -33,7 +33,14 @@ class loop_model;
   bit [7:0] run[NCH];
   int mode[NCH];
   bit fallback[NCH];
+  bit mismatch_sticky[NCH];
   bit underrun_sticky[NCH];
+
+  // aiding words: in force, and one pending with its block
+  bit [3:0] aid_force[NCH];
+  bit [3:0] aid_pend[NCH];
+  bit [31:0] aid_pend_block[NCH];
+  bit aid_pend_valid[NCH];
   bit in_underrun[NCH];
 
   // assistance words the ring holds, by stream index
@@ -82,6 +89,10 @@ class loop_model;
   int irq_underrun;
   int irq_mismatch;
 
+  // discriminator records, LOST left at 0
+  bit [1023:0] rec_queue[$];
+  longint records_formed;
+
 
   function new(int channels);
     num_ch = channels;
@@ -92,6 +103,10 @@ class loop_model;
       assist_start[c] = 0;
       words_limit[c] = 1 << 30;
       corr[c] = '0;
+      aid_force[c] = 0;
+      aid_pend[c] = 0;
+      aid_pend_block[c] = 0;
+      aid_pend_valid[c] = 0;
       clear_state(c);
     end
     foreach (counters[i]) counters[i] = 0;
@@ -129,6 +144,7 @@ class loop_model;
     jumps[c] = 0;
     seq[c] = 0;
     fallback[c] = 0;
+    mismatch_sticky[c] = 0;
     underrun_sticky[c] = 0;
     in_underrun[c] = 0;
     lstat_seen[c] = 0;
@@ -136,28 +152,61 @@ class loop_model;
   endfunction
 
   // Commands
-  function void command(int c, bit [7:0] cmd_run, int kind, int cmd_mode);
+  function void command(int c, bit [7:0] cmd_run, int kind, int cmd_mode, bit [3:0] aiding = 0);
     if (c >= num_ch) return;
     if (kind == 1) begin
       clear_state(c);
       active[c] = 1;
       run[c] = cmd_run;
       mode[c] = cmd_mode;
+      aid_force[c] = aiding;
+      aid_pend_valid[c] = 0;
     end else if (kind == 2) begin
       active[c] = 0;
+      aid_force[c] = 0;
+      aid_pend_valid[c] = 0;
     end else if (active[c]) begin
       mode[c] = cmd_mode;
     end
   endfunction
 
   function void time_break();
-    for (int c = 0; c < num_ch; c++) active[c] = 0;
+    for (int c = 0; c < num_ch; c++) begin
+      active[c] = 0;
+      aid_force[c] = 0;
+      aid_pend_valid[c] = 0;
+    end
+  endfunction
+
+  // An accepted AIDING command
+  function void aid(int c, bit [3:0] word, bit [31:0] block);
+    if (c >= num_ch) return;
+    aid_pend[c] = word;
+    aid_pend_block[c] = block;
+    aid_pend_valid[c] = 1;
+  endfunction
+
+  // The word an integration with last block k uses
+  function bit [3:0] use_word(int c, bit [31:0] k);
+    bit [31:0] distance;
+    distance = k - aid_pend_block[c];
+    if (aid_pend_valid[c] && !distance[31]) begin
+      aid_force[c] = aid_pend[c];
+      aid_pend_valid[c] = 0;
+    end
+    return aid_force[c];
+  endfunction
+
+  function bit [8:0] aiding_status(int c);
+    if (c >= num_ch) return 0;
+    return {aid_pend_valid[c], aid_pend_valid[c] ? aid_pend[c] : 4'd0, aid_force[c]};
   endfunction
 
   function void assist_restart(int c);
     underrun_sticky[c] = 0;
     in_underrun[c] = 0;
     fallback[c] = 0;
+    mismatch_sticky[c] = 0;
   endfunction
 
   static function int clamp_len(int v);
@@ -174,7 +223,7 @@ class loop_model;
   endfunction
 
   // Dump intake; returns 1 when an integration was processed
-  function bit dump(bit [591:0] d);
+  function bit dump(bit [751:0] d);
     int c;
     bit [7:0] dump_run;
     bit [31:0] p;
@@ -305,7 +354,7 @@ class loop_model;
 
     if (closing && !complete) counters[5]++;
     if (complete) begin
-      integrate(c, M, p, k + 32'd2);
+      integrate(c, M, p, k + 32'd2, k, d[580] ? d[541:478] : {d[540:478], 1'b0}, d[751:592]);
       return 1;
     end
     return 0;
@@ -408,7 +457,8 @@ class loop_model;
   endfunction
 
   // Integration stage
-  function void integrate(int c, int M, bit [31:0] pe, bit [31:0] due);
+  function void integrate(int c, int M, bit [31:0] pe, bit [31:0] due, bit [31:0] k,
+                          bit [63:0] epoch_count, bit [159:0] offset);
     longint sp[];
     longint sel[];
     longint ss[];
@@ -446,6 +496,13 @@ class loop_model;
     bit fire;
     bit [31:0] ls;
     bit wiped;
+    bit [3:0] word;
+    bit [1:0] carrier;
+    bit gate_pll;
+    bit gate_fll;
+    bit gate_dll;
+    bit aided;
+    bit [1023:0] r;
 
     counters[4]++;
     wiped = acc_wiped[c];
@@ -474,9 +531,15 @@ class loop_model;
     // filters
     pll = (mode[c] == 2) || (mode[c] == 3);
     fll = (mode[c] == 1) || (mode[c] == 2);
-    pk = pll ? longint'(phi) : 0;
-    fk = fll ? longint'(fe) : 0;
-    dk = mode[c] != 0 ? dcode : 0;
+    word = use_word(c, k);
+    carrier = word[2:1];
+    gate_pll = (carrier == 1) || (carrier == 0 && pll);
+    gate_fll = (carrier == 0) && fll;
+    gate_dll = (mode[c] != 0) && !word[0];
+    aided = word[0] || (carrier != 0);
+    pk = gate_pll ? longint'(phi) : 0;
+    fk = gate_fll ? longint'(fe) : 0;
+    dk = gate_dll ? dcode : 0;
     tp = term(coef[c][0], shift[c][0], pk);
     td = sext(term(coef[c][5], shift[c][5], dk), 32);
     dF = tp - term_p[c] + term(coef[c][1], shift[c][1], pk) + term(coef[c][3], shift[c][3], fk);
@@ -569,12 +632,14 @@ class loop_model;
     if (lock[c][2]) ever_code[c] = 1;
     lost = ever_code[c] && !lock[c][2];
     if (fire) begin
-      fallback[c] = 1;
+      if (!aided) fallback[c] = 1;
+      mismatch_sticky[c] = 1;
       counters[7]++;
       irq_mismatch++;
     end
     ls = {
-      8'd0,
+      7'd0,
+      aided,
       !wiped,
       acc_underrun[c],
       fallback[c],
@@ -589,6 +654,40 @@ class loop_model;
     lstat_channel_queue.push_back(c);
     last_lstat[c] = ls;
     lstat_seen[c] = 1;
+
+    // record
+    if (word[3]) begin
+      r = '0;
+      r[5:0] = 6'(c);
+      r[15:8] = run[c];
+      r[23:16] = seq[c];
+      r[27:24] = word;
+      r[28] = gate_pll;
+      r[29] = gate_fll;
+      r[30] = gate_dll;
+      r[31] = fe_valid;
+      r[36:32] = 5'(M);
+      r[38:37] = 2'(mode[c]);
+      r[39] = wiped;
+      r[95:64] = ls;
+      r[127:96] = k;
+      r[191:128] = epoch_count;
+      r[223:192] = pe;
+      r[255:224] = 32'(longint'(phi));
+      r[287:256] = 32'(longint'(fe));
+      r[319:288] = 32'(dcode);
+      r[383:320] = 64'(acc[c][2]);
+      r[447:384] = 64'(acc[c][3]);
+      r[511:448] = avg_n[c];
+      r[575:512] = dF;
+      r[639:576] = 64'(sext(dR, 48));
+      r[671:640] = dG[31:0];
+      r[703:672] = offset[159:128];
+      r[767:704] = offset[63:0];
+      r[831:768] = offset[127:64];
+      rec_queue.push_back(r);
+      records_formed++;
+    end
   endfunction
 
 endclass

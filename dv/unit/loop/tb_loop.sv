@@ -10,7 +10,7 @@ module tb_loop #(
 
   localparam int NUM_CH = L5_EN ? 36 : 24;
   localparam int NL = 4;
-  localparam int DUMP_W = 592;
+  localparam int DUMP_W = 752;
   localparam int CORR_W = 192;
   localparam logic [15:0] GLOBAL = 16'h0400;
   localparam logic [15:0] CHANNEL = 16'h6000;
@@ -65,6 +65,21 @@ module tb_loop #(
   logic [7:0] loop_cmd_run = '0;
   logic [1:0] loop_cmd_kind = '0;
   logic [1:0] loop_cmd_mode = '0;
+  logic [3:0] loop_cmd_aiding = '0;
+  logic loop_aid_valid = 1'b0;
+  logic [5:0] loop_aid_channel = '0;
+  logic [3:0] loop_aid_word = '0;
+  logic [31:0] loop_aid_block = '0;
+  wire wr_req_valid;
+  logic wr_req_ready = 1'b0;
+  logic wr_req_accept = 1'b0;
+  wire [7:0] wr_req_ring;
+  wire [13:0] wr_req_beats;
+  wire wr_data_valid;
+  logic wr_data_ready = 1'b0;
+  wire [127:0] wr_data;
+  logic wr_done_valid = 1'b0;
+  logic wr_done_error = 1'b0;
   wire lstat_valid;
   wire [5:0] lstat_channel;
   wire [31:0] lstat_data;
@@ -106,6 +121,11 @@ module tb_loop #(
       .loop_cmd_run    (loop_cmd_run),
       .loop_cmd_kind   (loop_cmd_kind),
       .loop_cmd_mode   (loop_cmd_mode),
+      .loop_cmd_aiding (loop_cmd_aiding),
+      .loop_aid_valid  (loop_aid_valid),
+      .loop_aid_channel(loop_aid_channel),
+      .loop_aid_word   (loop_aid_word),
+      .loop_aid_block  (loop_aid_block),
       .lstat_valid     (lstat_valid),
       .lstat_channel   (lstat_channel),
       .lstat_data      (lstat_data),
@@ -118,7 +138,17 @@ module tb_loop #(
       .rd_data_last    (rd_data_last),
       .rd_done_valid   (rd_done_valid),
       .rd_done_count   (rd_done_count),
-      .rd_done_error   (rd_done_error)
+      .rd_done_error   (rd_done_error),
+      .wr_req_valid    (wr_req_valid),
+      .wr_req_ready    (wr_req_ready),
+      .wr_req_accept   (wr_req_accept),
+      .wr_req_ring     (wr_req_ring),
+      .wr_req_beats    (wr_req_beats),
+      .wr_data_valid   (wr_data_valid),
+      .wr_data_ready   (wr_data_ready),
+      .wr_data         (wr_data),
+      .wr_done_valid   (wr_done_valid),
+      .wr_done_error   (wr_done_error)
   );
 
   // Scoreboard
@@ -129,6 +159,7 @@ module tb_loop #(
   int corr_checked = 0;
   int irq_underrun_seen = 0;
   int irq_mismatch_seen = 0;
+  int irq_record_seen = 0;
   bit [191:0] expected_corr_queue[$];
   int check_lane = 0;
 
@@ -226,7 +257,8 @@ module tb_loop #(
     if (rst_n) begin
       if (irq_event[5]) irq_underrun_seen++;
       if (irq_event[6]) irq_mismatch_seen++;
-      if ((irq_event & ~20'h60) != 0) fail($sformatf("interrupt bits %h", irq_event));
+      if (irq_event[19]) irq_record_seen++;
+      if ((irq_event & ~20'h80060) != 0) fail($sformatf("interrupt bits %h", irq_event));
     end
   end
 
@@ -284,17 +316,33 @@ module tb_loop #(
   endtask
 
   // Commands, applied to the model in the same cycle
-  task automatic command(input int c, input bit [7:0] rn, input int kind, input int mode);
+  task automatic command(input int c, input bit [7:0] rn, input int kind, input int mode,
+                         input bit [3:0] aiding = 4'd0);
     @(negedge clk);
     loop_cmd_valid   = 1'b1;
     loop_cmd_channel = c[5:0];
     loop_cmd_run     = rn;
     loop_cmd_kind    = kind[1:0];
     loop_cmd_mode    = mode[1:0];
+    loop_cmd_aiding  = aiding;
     @(posedge clk);
-    model.command(c, rn, kind, mode);
+    model.command(c, rn, kind, mode, aiding);
     @(negedge clk);
-    loop_cmd_valid = 1'b0;
+    loop_cmd_valid  = 1'b0;
+    loop_cmd_aiding = 4'd0;
+  endtask
+
+  // An accepted AIDING command from channel control
+  task automatic aid_command(input int c, input bit [3:0] word, input bit [31:0] block);
+    @(negedge clk);
+    loop_aid_valid   = 1'b1;
+    loop_aid_channel = c[5:0];
+    loop_aid_word    = word;
+    loop_aid_block   = block;
+    @(posedge clk);
+    model.aid(c, word, block);
+    @(negedge clk);
+    loop_aid_valid = 1'b0;
   endtask
 
   // Handshakes seen at the clock edge. Drivers poll these counts on the falling edge
@@ -355,7 +403,7 @@ module tb_loop #(
   // Dumps, one driver per lane
   bit dump_busy[NL];
 
-  task automatic send_dump(input int lane, input bit [591:0] d);
+  task automatic send_dump(input int lane, input bit [751:0] d);
     int taken;
     while (dump_busy[lane]) @(negedge clk);
     dump_busy[lane] = 1;
@@ -490,8 +538,8 @@ module tb_loop #(
   endtask
 
   // Random dump with signal-like structure
-  function automatic bit [591:0] random_dump(int c, bit [7:0] rn, int p, int k, bit [17:0] flags);
-    bit [591:0] d;
+  function automatic bit [751:0] random_dump(int c, bit [7:0] rn, int p, int k, bit [17:0] flags);
+    bit [751:0] d;
     longint amp;
     longint v;
     int scale_bits;
@@ -522,6 +570,8 @@ module tb_loop #(
     d[541:478] = 64'(p) * 64'd20460;
     d[573:542] = 32'(k);
     d[591:574] = flags;
+    d[580] = 1'($urandom % 2);
+    d[751:592] = {$urandom, $urandom, $urandom, $urandom, $urandom};
     return d;
   endfunction
 
@@ -551,17 +601,190 @@ module tb_loop #(
     if (irq_mismatch_seen != model.irq_mismatch) begin
       fail($sformatf("%0d mismatch interrupts, model %0d", irq_mismatch_seen, model.irq_mismatch));
     end
+    check_records();
     for (int c = 0; c < NUM_CH; c++) begin
       reg_read(CHANNEL + 16'(64 * c) + 16'h34, value);
       if (value[0] != model.active[c] || value[15:8] != model.run[c] ||
           value[16] != model.bit_sync[c] || value[21:17] != 5'(model.bit_edge[c]) ||
-          value[24] != model.underrun_sticky[c] || value[25] != model.fallback[c]) begin
+          value[24] != model.underrun_sticky[c] || value[25] != model.mismatch_sticky[c]) begin
         fail($sformatf("STATUS of channel %0d reads %h", c, value));
+      end
+      reg_read(CHANNEL + 16'(64 * c) + 16'h3c, value);
+      if (value != {23'd0, model.aiding_status(c)}) begin
+        fail($sformatf("AIDING of channel %0d reads %h, model %h", c, value, model.aiding_status(c)
+             ));
       end
       reg_read(CHANNEL + 16'(64 * c) + 16'h38, value);
       if (value != (model.lstat_seen[c] ? model.last_lstat[c] : 32'd0)) begin
         fail($sformatf("LSTAT of channel %0d reads %h, model %h", c, value, model.last_lstat[c]));
       end
+    end
+  endtask
+
+  // Discriminator records. Each record the integration stage forms is checked
+  // against the model as it leaves the stage. A mirror of the record FIFO's
+  // level and of the loss counts then gives the record, LOST included, that
+  // must reach the bus.
+  int wr_stall = 0;
+  int wr_refuse_percent = 0;
+  int wr_error_percent = 0;
+  int rec_level = 0;
+  int rec_loss[64];
+  int records_seen = 0;
+  int records_dropped = 0;
+  int records_refused = 0;
+  int records_failed = 0;
+  int records_written = 0;
+  int records_lost_expect = 0;
+  bit [1023:0] rec_fifo_expect[$];
+  bit [1023:0] rec_inflight;
+  bit [1023:0] rec_written[64][$];
+  int wr_beats_seen = 0;
+  bit [1023:0] wr_image;
+
+  function automatic int saturate(int v);
+    return v > 65535 ? 65535 : v;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int level_before;
+      level_before = rec_level;
+      if (u_dut.rec_valid) begin
+        bit [1023:0] r;
+        int c;
+        records_seen++;
+        if (model.rec_queue.size() == 0) begin
+          fail($sformatf("unexpected record %h", u_dut.rec_data[831:0]));
+        end else begin
+          r = model.rec_queue.pop_front();
+          if (r !== u_dut.rec_data) begin
+            for (int w = 0; w < 32; w++) begin
+              if (r[32*w+:32] !== u_dut.rec_data[32*w+:32]) begin
+                fail($sformatf(
+                     "record of channel %0d word %0d: %h, model %h",
+                     r[5:0],
+                     w,
+                     u_dut.rec_data[32*w+:32],
+                     r[32*w+:32]
+                     ));
+              end
+            end
+          end
+          c = int'(r[5:0]);
+          if (level_before != 8) begin
+            r[63:48] = 16'(rec_loss[c]);
+            rec_loss[c] = 0;
+            rec_fifo_expect.push_back(r);
+            rec_level++;
+          end else begin
+            rec_loss[c] = saturate(rec_loss[c] + 1);
+            records_dropped++;
+            records_lost_expect++;
+          end
+        end
+      end
+      if (wr_req_valid && wr_req_ready) begin
+        bit [1023:0] head;
+        if (rec_fifo_expect.size() == 0) begin
+          fail("record request with no record in the FIFO");
+        end else begin
+          head = rec_fifo_expect.pop_front();
+          if (wr_req_accept) begin
+            rec_inflight  = head;
+            wr_beats_seen = 0;
+          end else begin
+            rec_loss[head[5:0]] = saturate(rec_loss[head[5:0]] + 1 + int'(head[63:48]));
+            records_refused++;
+            records_lost_expect++;
+            rec_level--;
+          end
+        end
+        if (wr_req_ring != 8'd132 || wr_req_beats != 14'd8) begin
+          fail($sformatf("record request for ring %0d, %0d beats", wr_req_ring, wr_req_beats));
+        end
+      end
+      if (wr_data_valid && wr_data_ready) begin
+        wr_image[128*wr_beats_seen+:128] = wr_data;
+        wr_beats_seen++;
+        if (wr_beats_seen == 8 && wr_image !== rec_inflight) begin
+          fail($sformatf("record on the bus: %h, expected %h", wr_image[831:0], rec_inflight[831:0]
+               ));
+        end
+        if (wr_beats_seen > 8) fail("more than eight beats in a record");
+      end
+      if (wr_done_valid) begin
+        rec_level--;
+        if (wr_done_error) begin
+          rec_loss[rec_inflight[5:0]] =
+              saturate(rec_loss[rec_inflight[5:0]] + 1 + int'(rec_inflight[63:48]));
+          records_failed++;
+          records_lost_expect++;
+        end else begin
+          records_written++;
+          rec_written[rec_inflight[5:0]].push_back(rec_inflight);
+        end
+      end
+    end
+  end
+
+  // Bus side of the record writes
+  initial begin
+    forever begin
+      bit accept;
+      int started;
+      @(posedge clk);
+      if (rst_n && wr_req_valid && !wr_req_ready && wr_stall == 0 && ($urandom % 3 == 0)) begin
+        accept = ($urandom % 100) >= wr_refuse_percent;
+        @(negedge clk);
+        wr_req_ready  = 1'b1;
+        wr_req_accept = accept;
+        @(negedge clk);
+        wr_req_ready = 1'b0;
+        wr_req_accept = 1'b0;
+        started = epoch;
+        if (accept) begin
+          while (wr_beats_seen < 8 && epoch == started) begin
+            wr_data_ready = ($urandom % 4 != 0);
+            @(negedge clk);
+          end
+          wr_data_ready = 1'b0;
+          if (epoch != started) continue;
+          repeat ($urandom % 30) @(negedge clk);
+          wr_done_valid = 1'b1;
+          wr_done_error = ($urandom % 100) < wr_error_percent;
+          @(negedge clk);
+          wr_done_valid = 1'b0;
+          wr_done_error = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Every record formed has left, and the counters agree
+  task automatic check_records();
+    logic [31:0] value;
+    int waited;
+    waited = 0;
+    while ((rec_level != 0 || model.rec_queue.size() != 0) && waited < 200000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (rec_level != 0) fail($sformatf("%0d records never left the FIFO", rec_level));
+    if (model.rec_queue.size() != 0) begin
+      fail($sformatf("%0d records never formed", model.rec_queue.size()));
+    end
+    reg_read(GLOBAL + 16'h44, value);
+    if (value != 32'(records_written)) begin
+      fail($sformatf("RECORDS reads %0d, %0d written", value, records_written));
+    end
+    reg_read(GLOBAL + 16'h48, value);
+    if (value != 32'(records_lost_expect)) begin
+      fail($sformatf("RECORDS_LOST reads %0d, expected %0d", value, records_lost_expect));
+    end
+    if (irq_record_seen != records_written) begin
+      fail($sformatf("%0d record interrupts, %0d records written", irq_record_seen, records_written
+           ));
     end
   endtask
 
@@ -588,6 +811,7 @@ module tb_loop #(
       ring_limit[c] = 0;
       ring_error[c] = 0;
       fetch_done[c] = 0;
+      rec_loss[c]   = 0;
     end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;

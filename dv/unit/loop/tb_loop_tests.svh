@@ -9,7 +9,7 @@ task automatic test_regs();
   reg_expect(GLOBAL + 16'h0c, 32'd6400);
   reg_expect(GLOBAL + 16'h10, 32'd16);
   reg_expect(GLOBAL + 16'h14, 32'h0000_2c80);
-  for (int a = 'h20; a <= 'h40; a += 4) reg_expect(GLOBAL + 16'(a), 32'd0);
+  for (int a = 'h20; a <= 'h48; a += 4) reg_expect(GLOBAL + 16'(a), 32'd0);
 
   // read and write back with the unused bits dropped
   reg_write(GLOBAL + 16'h00, 32'hffff_ffff);
@@ -26,9 +26,9 @@ task automatic test_regs();
   reg_expect(GLOBAL + 16'h14, 32'h0000_ffff);
 
   // counters are read-only, gaps are unmapped
-  for (int a = 'h20; a <= 'h40; a += 4) reg_expect_error(1'b1, GLOBAL + 16'(a));
+  for (int a = 'h20; a <= 'h48; a += 4) reg_expect_error(1'b1, GLOBAL + 16'(a));
   begin
-    int gaps[5] = '{'h18, 'h1c, 'h44, 'h80, 'hfc};
+    int gaps[5] = '{'h18, 'h1c, 'h4c, 'h80, 'hfc};
     foreach (gaps[i]) begin
       reg_expect_error(1'b0, GLOBAL + 16'(gaps[i]));
       reg_expect_error(1'b1, GLOBAL + 16'(gaps[i]));
@@ -63,7 +63,8 @@ task automatic test_regs();
     reg_expect(base + 16'h34, 32'd0);
     reg_expect_error(1'b0, base + 16'h0c);
     reg_expect_error(1'b1, base + 16'h0c);
-    reg_expect_error(1'b0, base + 16'h3c);
+    reg_expect(base + 16'h3c, 32'd0);
+    reg_expect_error(1'b1, base + 16'h3c);
     reg_expect_error(1'b1, base + 16'h38);
   end
   reg_expect_error(1'b0, CHANNEL + 16'(64 * NUM_CH));
@@ -318,7 +319,7 @@ task automatic test_bitsync();
   command(1, rn, 1, 3);
   databit = 0;
   for (int p = 0; p < 900; p++) begin
-    bit [591:0] d;
+    bit [751:0] d;
     if ((p % 20) == edge_at && $urandom % 2 == 1) databit = !databit;
     d = random_dump(1, rn, p, 3 * p, 18'd0);
     // prompt I carries the data bit, with an occasional noise flip
@@ -530,9 +531,15 @@ task automatic test_reset();
     lane_ctab_valid[l] = 1'b0;
   end
   loop_cmd_valid = 1'b0;
+  loop_aid_valid = 1'b0;
   reg_req_valid  = 1'b0;
   repeat (12) @(posedge clk);
   model = new(NUM_CH);
+  rec_fifo_expect.delete();
+  rec_level = 0;
+  records_written = 0;
+  records_lost_expect = 0;
+  irq_record_seen = 0;
   pending_checks.delete();
   pending_expect.delete();
   expected_corr_queue.delete();
@@ -548,6 +555,8 @@ task automatic test_reset();
     lstat_of[c].delete();
     ring_head[c]  = 0;
     ring_limit[c] = 0;
+    rec_loss[c]   = 0;
+    rec_written[c].delete();
   end
 
   // request in the cycle the reset is released
