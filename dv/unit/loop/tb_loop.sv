@@ -160,6 +160,7 @@ module tb_loop #(
   int irq_underrun_seen = 0;
   int irq_mismatch_seen = 0;
   int irq_record_seen = 0;
+  bit [3:0] closed_loop_word = 4'd0;
   bit [191:0] expected_corr_queue[$];
   int check_lane = 0;
 
@@ -827,6 +828,13 @@ module tb_loop #(
       "switch": test_switch();
       "mismatch": test_mismatch();
       "reset": test_reset();
+      "gating": test_gating();
+      "aiding_block": test_aiding_block();
+      "aiding_pending": test_aiding_pending();
+      "aided_mismatch": test_aided_mismatch();
+      "aided_lost": test_aided_lost();
+      "records": test_records();
+      "record_loss": test_record_loss();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -836,6 +844,8 @@ module tb_loop #(
     end
     $display("%0d status words and %0d corrections checked, %0d cycles", lstat_seen, corr_checked,
              cycles);
+    $display("%0d records checked as formed, %0d written, %0d lost", records_seen, records_written,
+             records_lost_expect);
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin

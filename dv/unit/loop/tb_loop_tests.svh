@@ -72,6 +72,11 @@ task automatic test_regs();
   reg_expect_error(1'b0, CHANNEL + 16'h0fc0);
 endtask
 
+// Any aiding word software may write
+function automatic bit [3:0] random_word();
+  return {1'($urandom % 2), 2'($urandom % 3), 1'($urandom % 2)};
+endfunction
+
 // Random dumps on several channels of every lane, checked bit for bit
 task automatic test_random_phase(input int dumps_per_lane, input int channels_per_lane);
   int chans[NL][$];
@@ -98,6 +103,8 @@ task automatic test_random_phase(input int dumps_per_lane, input int channels_pe
   model.mm_window = $urandom % 12;
   model.mm_thresh = $urandom % 4;
   reg_write(GLOBAL + 16'h14, {16'd0, 8'(model.mm_thresh), 8'(model.mm_window)});
+  wr_refuse_percent = ($urandom % 2 == 0) ? 0 : 5;
+  wr_error_percent  = ($urandom % 2 == 0) ? 0 : 5;
 
   // channels
   for (int l = 0; l < NL; l++) begin
@@ -124,7 +131,7 @@ task automatic test_random_phase(input int dumps_per_lane, input int channels_pe
       end
       runs[c] = 8'($urandom);
       periods[c] = $urandom % 30;
-      command(c, runs[c], 1, $urandom % 4);
+      command(c, runs[c], 1, $urandom % 4, random_word());
     end
   end
 
@@ -174,7 +181,7 @@ task automatic test_random_phase(input int dumps_per_lane, input int channels_pe
                   repeat (100) @(posedge clk);
                   ring_head[c] = 0;
                   runs[c] = runs[c] + 8'd3;
-                  command(c, runs[c], 1, $urandom % 4);
+                  command(c, runs[c], 1, $urandom % 4, random_word());
                   begin
                     int done_before;
                     done_before = fetch_done[c];
@@ -183,8 +190,10 @@ task automatic test_random_phase(input int dumps_per_lane, input int channels_pe
                     if (assist) while (fetch_done[c] <= done_before) @(negedge clk);
                   end
                   repeat (20) @(posedge clk);
-                end else begin
+                end else if ($urandom % 2 == 1) begin
                   command(c, runs[c], 0, $urandom % 4);
+                end else begin
+                  aid_command(c, random_word(), 32'(periods[c] * 20 + 20 * ($urandom % 3)));
                 end
                 repeat (4) @(posedge clk);
                 continue;
@@ -410,7 +419,7 @@ task automatic closed_loop(input int c, input real cn0_dbhz, input real run_seco
   set_coefficients(c, k, s, 7680);
   set_control(c, 20, 20, 1'b1, 0);
   rn = 8'(c + 1);
-  command(c, rn, 1, mode);
+  command(c, rn, 1, mode, closed_loop_word);
   while (fetch_done[c] == 0) @(negedge clk);
   lane = lane_of(c);
   sum = 0.0;
@@ -537,6 +546,10 @@ task automatic test_reset();
   model = new(NUM_CH);
   rec_fifo_expect.delete();
   rec_level = 0;
+  records_seen = 0;
+  records_dropped = 0;
+  records_refused = 0;
+  records_failed = 0;
   records_written = 0;
   records_lost_expect = 0;
   irq_record_seen = 0;
@@ -573,5 +586,361 @@ task automatic test_reset();
   end
   repeat (2000) @(posedge clk);
   test_random_phase(600, 2);
+  check_counters();
+endtask
+
+// Random coefficients with shifts that keep every term visible
+task automatic gating_coefficients(input int c);
+  longint k[7];
+  int s[7];
+  for (int i = 0; i < 7; i++) begin
+    k[i] = longint'($urandom);
+    s[i] = 8 + $urandom % 16;
+  end
+  set_coefficients(c, k, s, 7680);
+endtask
+
+// Waits until every record formed so far has been answered by the bus
+task automatic wait_records();
+  int waited;
+  waited = 0;
+  while ((rec_level != 0 || model.rec_queue.size() != 0) && waited < 100000) begin
+    @(negedge clk);
+    waited++;
+  end
+endtask
+
+// Every mode with every aiding word, RECORD on and off
+task automatic test_gating();
+  int combos;
+  int gate_seen[8];
+  combos = 0;
+  foreach (gate_seen[i]) gate_seen[i] = 0;
+  for (int mode = 0; mode < 4; mode++) begin
+    for (int carrier = 0; carrier < 3; carrier++) begin
+      for (int code = 0; code < 2; code++) begin
+        for (int record = 0; record < 2; record++) begin
+          int c;
+          int lane;
+          bit [3:0] word;
+          bit [7:0] rn;
+          int written_before;
+          c = combos % NUM_CH;
+          lane = lane_of(c);
+          word = {1'(record), 2'(carrier), 1'(code)};
+          rn = 8'(combos + 1);
+          gating_coefficients(c);
+          set_control(c, 1 + combos % 3, 20, 1'b0, 0);
+          command(c, rn, 1, mode, word);
+          written_before = rec_written[c].size();
+          for (int p = 0; p < 12; p++) begin
+            send_dump(lane, random_dump(c, rn, p, 40 * combos + p, 18'd0));
+          end
+          wait_idle(c);
+          wait_records();
+          if (record == 1) begin
+            int got;
+            got = rec_written[c].size() - written_before;
+            if (got == 0) fail($sformatf("no records for mode %0d word %h", mode, word));
+            for (int n = written_before; n < rec_written[c].size(); n++) begin
+              gate_seen[rec_written[c][n][30:28]]++;
+              if (rec_written[c][n][27:24] != word || rec_written[c][n][38:37] != 2'(mode)) begin
+                fail($sformatf(
+                     "record of mode %0d word %h shows %h", mode, word, rec_written[c][n][39:0]));
+              end
+            end
+          end else if (rec_written[c].size() != written_before) begin
+            fail($sformatf("records without RECORD, mode %0d word %h", mode, word));
+          end
+          command(c, rn, 2, 0);
+          combos++;
+        end
+      end
+    end
+  end
+  $display("gating: %0d combinations, gate patterns seen %p", combos, gate_seen);
+  check_counters();
+endtask
+
+// Dumps of channel c with block k and period p, one per block
+task automatic block_dumps(input int c, input bit [7:0] rn, input int p_first, input int count,
+                           input bit [31:0] k_first);
+  for (int n = 0; n < count; n++) begin
+    send_dump(lane_of(c), random_dump(c, rn, p_first + n, int'(k_first + 32'(n)), 18'd0));
+  end
+endtask
+
+// The record of channel c whose last dump was in block k
+function automatic bit record_at(input int c, input bit [31:0] k, output bit [1023:0] r);
+  foreach (rec_written[c][n]) begin
+    if (rec_written[c][n][127:96] == k) begin
+      r = rec_written[c][n];
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
+// An AIDING command takes effect exactly at its block, in each direction and
+// across the wrap of the block count
+task automatic test_aiding_block();
+  bit [3:0] words[7] = '{4'h8, 4'h9, 4'h8, 4'hA, 4'h8, 4'hC, 4'h8};
+  bit [31:0] k;
+  int p;
+  int c;
+  bit [7:0] rn;
+  c  = 5 % NUM_CH;
+  rn = 8'd77;
+  k  = 32'hffff_fff0;
+  p  = 0;
+  gating_coefficients(c);
+  set_control(c, 1, 20, 1'b0, 0);
+  command(c, rn, 1, 2, words[0]);
+  block_dumps(c, rn, p, 4, k);
+  p += 4;
+  k += 4;
+  for (int i = 1; i < 7; i++) begin
+    bit   [  31:0] b;
+    logic [  31:0] value;
+    bit   [1023:0] record_before;
+    bit   [1023:0] record_after;
+    wait_idle(c);
+    b = k + 32'd3;
+    aid_command(c, words[i], b);
+    reg_expect(CHANNEL + 16'(64 * c) + 16'h3c, {23'd0, 1'b1, words[i], words[i-1]});
+    block_dumps(c, rn, p, 6, k);
+    p += 6;
+    k += 6;
+    wait_idle(c);
+    wait_records();
+    reg_expect(CHANNEL + 16'(64 * c) + 16'h3c, {23'd0, 1'b0, 4'd0, words[i]});
+    if (!record_at(c, b - 32'd1, record_before) || !record_at(c, b, record_after)) begin
+      fail($sformatf("records around block %h missing", b));
+    end else if (record_before[27:24] != words[i-1] || record_after[27:24] != words[i]) begin
+      fail($sformatf(
+           "word %h for block %h took effect at the wrong block: %h then %h",
+           words[i],
+           b,
+           record_before[27:24],
+           record_after[27:24]
+           ));
+    end
+  end
+  check_counters();
+endtask
+
+// A second AIDING replaces a pending one; START, STOP and a time break clear
+// the pending word
+task automatic test_aiding_pending();
+  int c;
+  bit [7:0] rn;
+  bit [1023:0] r;
+  c  = 3;
+  rn = 8'd20;
+  gating_coefficients(c);
+  set_control(c, 1, 20, 1'b0, 0);
+  command(c, rn, 1, 3, 4'h8);
+
+  // replaced before its block
+  block_dumps(c, rn, 0, 2, 100);
+  wait_idle(c);
+  aid_command(c, 4'hA, 104);
+  aid_command(c, 4'h9, 106);
+  reg_expect(CHANNEL + 16'(64 * c) + 16'h3c, {23'd0, 1'b1, 4'h9, 4'h8});
+  block_dumps(c, rn, 2, 8, 102);
+  wait_idle(c);
+  wait_records();
+  if (!record_at(c, 104, r) || r[27:24] != 4'h8) fail("the replaced word took effect");
+  if (!record_at(c, 106, r) || r[27:24] != 4'h9) fail("the replacing word missed its block");
+
+  // START before the block: the word of the START holds
+  aid_command(c, 4'hC, 120);
+  rn = rn + 8'd1;
+  command(c, rn, 1, 3, 4'hB);
+  reg_expect(CHANNEL + 16'(64 * c) + 16'h3c, {23'd0, 1'b0, 4'h0, 4'hB});
+  block_dumps(c, rn, 0, 10, 114);
+  wait_idle(c);
+  wait_records();
+  if (!record_at(c, 121, r) || r[27:24] != 4'hB) fail("an AIDING pending at START took effect");
+
+  // STOP clears both words
+  aid_command(c, 4'hC, 140);
+  command(c, rn, 2, 3);
+  reg_expect(CHANNEL + 16'(64 * c) + 16'h3c, 32'd0);
+
+  // a time break as well
+  rn = rn + 8'd1;
+  command(c, rn, 1, 3, 4'h9);
+  aid_command(c, 4'hC, 160);
+  @(negedge clk);
+  time_break = 1'b1;
+  @(posedge clk);
+  model.time_break();
+  @(negedge clk);
+  time_break = 1'b0;
+  reg_expect(CHANNEL + 16'(64 * c) + 16'h3c, 32'd0);
+  check_counters();
+endtask
+
+// An externally held carrier through wipe-mismatch detections: counted and
+// flagged, with no fallback, until the word returns to scalar
+task automatic test_aided_mismatch();
+  int c;
+  int lane;
+  int p;
+  bit [7:0] rn;
+  bit [127:0] truth[int];
+  int fired;
+  c = 2;
+  lane = lane_of(c);
+  rn = 8'd31;
+  model.mm_window = 8;
+  model.mm_thresh = 1;
+  reg_write(GLOBAL + 16'h14, 32'h0000_0108);
+  gating_coefficients(c);
+  for (int w = 0; w < 8; w++) truth[w] = {$urandom, $urandom, $urandom, $urandom};
+  load_ring(c, truth, 8, 0);
+  set_control(c, 2, 2, 1'b1, 0);
+  command(c, rn, 1, 2, 4'h4);
+  while (fetch_done[c] == 0) @(negedge clk);
+  for (p = 0; p < 400; p++) send_dump(lane, random_dump(c, rn, p, p, 18'd0));
+  wait_idle(c);
+  fired = irq_mismatch_seen;
+  if (fired < 2 || model.fallback[c] || !model.mismatch_sticky[c]) begin
+    fail($sformatf(
+         "aided channel: %0d detections, fallback %0d, MISMATCH %0d",
+         fired,
+         model.fallback[c],
+         model.mismatch_sticky[c]
+         ));
+  end
+  if (lstat_of[c][$][21] || lstat_of[c][$][23] || !lstat_of[c][$][24]) begin
+    fail($sformatf("aided channel status %h", lstat_of[c][$]));
+  end
+  check_counters();
+
+  // MISMATCH cleared by software, then back to scalar: the next detection
+  // enters the fallback
+  reg_write(CHANNEL + 16'(64 * c) + 16'h34, 32'h0200_0000);
+  model.mismatch_sticky[c] = 0;
+  model.fallback[c] = 0;
+  aid_command(c, 4'h0, 32'(p + 4));
+  for (; p < 800; p++) send_dump(lane, random_dump(c, rn, p, p, 18'd0));
+  wait_idle(c);
+  if (!model.fallback[c] || irq_mismatch_seen == fired) fail("no fallback after aiding ended");
+  check_counters();
+endtask
+
+// LOST reported while the word has AIDED set
+task automatic test_aided_lost();
+  int c;
+  int lane;
+  bit [7:0] rn;
+  bit seen;
+  c = 7 % NUM_CH;
+  lane = lane_of(c);
+  rn = 8'd9;
+  model.cn0_avg = 0;
+  model.lock_in = 2;
+  model.lock_out = 2;
+  model.cl_thresh = 9216;
+  reg_write(GLOBAL + 16'h00, 32'h0000_0350);
+  reg_write(GLOBAL + 16'h04, 32'h0002_0218);
+  reg_write(GLOBAL + 16'h0c, 32'd9216);
+  gating_coefficients(c);
+  set_control(c, 1, 20, 1'b0, 0);
+  command(c, rn, 1, 3, 4'h9);
+  for (int p = 0; p < 40; p++) begin
+    bit [751:0] d;
+    d = random_dump(c, rn, p, p, 18'd0);
+    if (p >= 20) begin
+      // prompt down to the noise level
+      d[144+:36] = 36'($signed(16'($urandom)));
+      d[180+:36] = 36'($signed(16'($urandom)));
+    end
+    send_dump(lane, d);
+  end
+  wait_idle(c);
+  seen = 0;
+  foreach (lstat_of[c][n]) if (lstat_of[c][n][20] && lstat_of[c][n][24]) seen = 1;
+  if (!seen) fail("no status word with LOST and AIDED");
+  check_counters();
+endtask
+
+// Records of a closed loop carry the offset part of their dumps
+task automatic test_records();
+  real variance;
+  real max_error;
+  real last_error;
+  int  c;
+  bit  moved;
+  c = 0;
+  closed_loop_word = 4'h8;
+  closed_loop(c, 30.0, 2.0, 2, 0, -1, 0.0, variance, max_error, last_error);
+  wait_records();
+  if (rec_written[c].size() != 100) begin
+    fail($sformatf("%0d records of 100 integrations", rec_written[c].size()));
+  end
+  moved = 0;
+  foreach (rec_written[c][n]) begin
+    if (n > 0 && rec_written[c][n][767:704] != rec_written[c][n-1][767:704]) moved = 1;
+  end
+  if (!moved) fail("FREQ_O never changed in the records");
+  check_counters();
+endtask
+
+// Records lost at a full FIFO, refused by the ring and ended with an error
+task automatic test_record_loss();
+  int c;
+  int lane;
+  bit [7:0] rn;
+  int p;
+  int lost_sum;
+  c = 1;
+  lane = lane_of(c);
+  rn = 8'd3;
+  gating_coefficients(c);
+  set_control(c, 1, 20, 1'b0, 0);
+  command(c, rn, 1, 1, 4'h8);
+
+  // the bus takes nothing, so the FIFO fills
+  wr_stall = 1;
+  for (p = 0; p < 12; p++) send_dump(lane, random_dump(c, rn, p, p, 18'd0));
+  wait_idle(c);
+  if (records_dropped != 4) fail($sformatf("%0d records dropped at the FIFO", records_dropped));
+  wr_stall = 0;
+  wait_records();
+  send_dump(lane, random_dump(c, rn, p, p, 18'd0));
+  p++;
+  wait_idle(c);
+  wait_records();
+  if (rec_written[c][$][63:48] != 16'd4) fail($sformatf("LOST %0d", rec_written[c][$][63:48]));
+
+  // refusals and error responses
+  wr_refuse_percent = 50;
+  wr_error_percent  = 30;
+  for (int n = 0; n < 60; n++) begin
+    send_dump(lane, random_dump(c, rn, p, p, 18'd0));
+    p++;
+    repeat ($urandom % 300) @(posedge clk);
+  end
+  wait_idle(c);
+  wait_records();
+  wr_refuse_percent = 0;
+  wr_error_percent  = 0;
+  send_dump(lane, random_dump(c, rn, p, p, 18'd0));
+  wait_idle(c);
+  wait_records();
+  lost_sum = rec_loss[c];
+  foreach (rec_written[c][n]) lost_sum += int'(rec_written[c][n][63:48]);
+  if (lost_sum != records_lost_expect || records_refused == 0 || records_failed == 0) begin
+    fail($sformatf(
+         "LOST sums to %0d, %0d lost, %0d refused, %0d failed",
+         lost_sum,
+         records_lost_expect,
+         records_refused,
+         records_failed
+         ));
+  end
   check_counters();
 endtask

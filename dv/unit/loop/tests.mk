@@ -113,3 +113,88 @@ loop_assist_dense_FILES := dv/unit/loop/assist.f
 loop_assist_dense_TOP := tb_loop_assist
 loop_assist_dense_ARGS := +cycles=200000 +lookup_percent=95
 loop_assist_dense_SEED := 18
+
+# Vector-tracking aiding: gating, AIDING timing, the mismatch rule and records
+TESTS += loop_gating
+loop_gating_FILES := dv/unit/loop/files.f
+loop_gating_TOP := tb_loop
+loop_gating_ARGS := +test=gating
+loop_gating_SEED := 19
+
+TESTS += loop_gating_l1l5
+loop_gating_l1l5_FILES := dv/unit/loop/files.f
+loop_gating_l1l5_TOP := tb_loop_l1l5
+loop_gating_l1l5_ARGS := +test=gating
+loop_gating_l1l5_SEED := 20
+
+TESTS += loop_aiding_block
+loop_aiding_block_FILES := dv/unit/loop/files.f
+loop_aiding_block_TOP := tb_loop
+loop_aiding_block_ARGS := +test=aiding_block
+loop_aiding_block_SEED := 21
+
+TESTS += loop_aiding_block_l1l5
+loop_aiding_block_l1l5_FILES := dv/unit/loop/files.f
+loop_aiding_block_l1l5_TOP := tb_loop_l1l5
+loop_aiding_block_l1l5_ARGS := +test=aiding_block
+loop_aiding_block_l1l5_SEED := 22
+
+TESTS += loop_aiding_pending
+loop_aiding_pending_FILES := dv/unit/loop/files.f
+loop_aiding_pending_TOP := tb_loop
+loop_aiding_pending_ARGS := +test=aiding_pending
+loop_aiding_pending_SEED := 23
+
+TESTS += loop_aiding_pending_l1l5
+loop_aiding_pending_l1l5_FILES := dv/unit/loop/files.f
+loop_aiding_pending_l1l5_TOP := tb_loop_l1l5
+loop_aiding_pending_l1l5_ARGS := +test=aiding_pending
+loop_aiding_pending_l1l5_SEED := 24
+
+TESTS += loop_aided_mismatch
+loop_aided_mismatch_FILES := dv/unit/loop/files.f
+loop_aided_mismatch_TOP := tb_loop
+loop_aided_mismatch_ARGS := +test=aided_mismatch
+loop_aided_mismatch_SEED := 25
+
+TESTS += loop_aided_mismatch_l1l5
+loop_aided_mismatch_l1l5_FILES := dv/unit/loop/files.f
+loop_aided_mismatch_l1l5_TOP := tb_loop_l1l5
+loop_aided_mismatch_l1l5_ARGS := +test=aided_mismatch
+loop_aided_mismatch_l1l5_SEED := 26
+
+TESTS += loop_aided_lost
+loop_aided_lost_FILES := dv/unit/loop/files.f
+loop_aided_lost_TOP := tb_loop
+loop_aided_lost_ARGS := +test=aided_lost
+loop_aided_lost_SEED := 27
+
+TESTS += loop_aided_lost_l1l5
+loop_aided_lost_l1l5_FILES := dv/unit/loop/files.f
+loop_aided_lost_l1l5_TOP := tb_loop_l1l5
+loop_aided_lost_l1l5_ARGS := +test=aided_lost
+loop_aided_lost_l1l5_SEED := 28
+
+TESTS += loop_records
+loop_records_FILES := dv/unit/loop/files.f
+loop_records_TOP := tb_loop
+loop_records_ARGS := +test=records +max_cycles=20000000
+loop_records_SEED := 29
+
+TESTS += loop_records_l1l5
+loop_records_l1l5_FILES := dv/unit/loop/files.f
+loop_records_l1l5_TOP := tb_loop_l1l5
+loop_records_l1l5_ARGS := +test=records +max_cycles=20000000
+loop_records_l1l5_SEED := 30
+
+TESTS += loop_record_loss
+loop_record_loss_FILES := dv/unit/loop/files.f
+loop_record_loss_TOP := tb_loop
+loop_record_loss_ARGS := +test=record_loss
+loop_record_loss_SEED := 31
+
+TESTS += loop_record_loss_l1l5
+loop_record_loss_l1l5_FILES := dv/unit/loop/files.f
+loop_record_loss_l1l5_TOP := tb_loop_l1l5
+loop_record_loss_l1l5_ARGS := +test=record_loss
+loop_record_loss_l1l5_SEED := 32
