@@ -477,6 +477,74 @@ cycle.
 The bound checker asserts that every lookup is for a channel of the build and
 is answered exactly three cycles later, and covers two lookups in a row.
 
+Tracking loops and aiding
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_loop`` drives dumps, commands and AIDING commands into ``cpg_loop`` and
+checks every status word, correction and register against its own fixed-point
+model of the tracking-loop section. The model keeps each channel's aiding word
+in force and pending word, gates the filter inputs by mode and word, applies
+the mismatch rule and the ``AIDED`` bit, and forms every discriminator record.
+Each record is compared bit for bit as the integration stage forms it. A write
+responder on the bus side accepts, refuses or fails records at random, and the
+testbench mirrors the record FIFO and the loss counts, so every record that
+reaches the bus is compared with its ``LOST`` field. ``RECORDS``,
+``RECORDS_LOST``, the RECORD interrupts and every channel's ``AIDING`` register
+are checked at the end of each test. The random and reset tests run with random
+aiding words, AIDING commands and random bus refusals and errors. Each test
+below runs in both builds (``_l1l5`` suffix for the L1/L5 build).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``loop_gating``
+     - Every mode with every word (``CODE`` 0 and 1, ``CARRIER`` 0 to 2,
+       ``RECORD`` 0 and 1), with random coefficients. Corrections, status words
+       and records bit for bit, no record without ``RECORD``, and all eight
+       gate patterns seen in the records.
+   * - ``loop_aiding_block``
+     - AIDING commands that switch ``CODE`` to 1 and back, ``CARRIER`` to 1
+       and back and ``CARRIER`` to 2 and back, with dumps one block apart
+       across the wrap of the block count. The records of blocks ``b - 1``
+       and ``b`` show the old and the new word, and ``AIDING`` reads the
+       pending word before ``b`` and the word in force after it.
+   * - ``loop_aiding_pending``
+     - A pending word replaced before its block takes no effect, and the
+       replacing word takes effect at its own block. A START before the block
+       clears the pending word and puts its own word in force. STOP and a time
+       break clear both words.
+   * - ``loop_aided_mismatch``
+     - A wiped channel with ``CARRIER`` 2 and random prompt phases through
+       repeated mismatch detections: ``MISMATCHES``, interrupts and the sticky
+       ``MISMATCH`` bit, no fallback, status words wiped and ``AIDED``. After
+       ``MISMATCH`` is cleared and the word returns to 0 at a block, the next
+       detection enters the fallback.
+   * - ``loop_aided_lost``
+     - Code lock gained and lost with ``CODE`` 1, giving status words with
+       ``LOST`` and ``AIDED`` both set.
+   * - ``loop_records``
+     - A closed FLL-assisted PLL at 30 dB-Hz on the correlator model for 2 s,
+       with ``RECORD`` set in the START's word. The model's dumps carry its
+       offset part. 100 records, each bit for bit, with ``FREQ_O`` following
+       the loop.
+   * - ``loop_record_loss``
+     - The bus holds the FIFO full while 12 records are formed (4 dropped,
+       the next record has ``LOST`` = 4), then refuses half the records and
+       fails 30% of the rest. The ``LOST`` fields of the written records plus
+       the count still held add up to ``RECORDS_LOST``.
+
+The bound checker asserts that the word is asked for exactly once per
+integration that passed the check, for a channel of the build, that a record
+leaves only with a status word of an active channel whose word has ``RECORD``
+set and always then, that a fallback comes only with a mismatch detection, and
+that record writes go one at a time to ring 132 with eight beats after an
+accept. It covers a record, a record dropped at the FIFO, a refused record and a
+mismatch detection without fallback. The loss counts saturate at 65535, which
+no unit test reaches.
+
 PPS_EN next to a kept second
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -9,7 +9,9 @@ detectors and the C/N0 estimator. The result of an integration is a correction
 written into the channel's entry of the correction table, which the lane adds to
 the channel's NCO at the start of the due block (NCO rules, "Order of events at
 one sample"), and a status word sent to the channel control and measurement
-units.
+units. For vector tracking each channel also has an aiding word, which can take
+the code loop, the carrier loop or both away from the filters and asks for a
+discriminator record of every integration (Vector-tracking aiding).
 
 All arithmetic below is two's complement on integers. ``>>>`` is an arithmetic
 (flooring) right shift, ``>>`` a logical one, and a result "modulo 2^n" keeps
@@ -26,7 +28,9 @@ bit-sync histogram and adds the dump to the channel's integration. When the dump
 closes an integration, the intake stage hands the integration to the
 integration stage, which holds the discriminators, filters, lock detectors and
 C/N0 estimator and writes the correction. Each stage keeps its own per-channel
-state in RAM.
+state in RAM. Beside the integration stage sit the aiding words of the channels
+(``cpg_loop_aiding``) and the record path (``cpg_loop_record``), a FIFO that
+writes the discriminator records to the bus.
 
 The intake stage does not accept a dump of a channel while an integration of
 that channel is waiting for or in the integration stage. Every dump of a channel
@@ -40,7 +44,11 @@ integration stage takes 48 cycles per integration, and a queue of two
 integrations sits between the stages. The unit therefore sustains one dump per
 64 cycles from any mix of channels and integration lengths. Dumps of one channel
 are a code period apart, far longer than the 76 cycles a dump needs to pass both
-stages.
+stages. The aiding word and the record add no cycle to either stage. The word is
+asked for in the integration's second cycle and answered in its third, long
+before the filters need it, and the record leaves in the cycle of the status
+word. The record FIFO takes a record in any cycle, so the record path never
+holds up the integration stage.
 
 Ports
 -----
@@ -65,10 +73,16 @@ Ports
      - 4, 4 x ``CPG_CORR_W``
      - correction entries, in request order per port
    * - ``loop_cmd_valid``, ``loop_cmd_channel``, ``loop_cmd_run``,
-       ``loop_cmd_kind``, ``loop_cmd_mode``
+       ``loop_cmd_kind``, ``loop_cmd_mode``, ``loop_cmd_aiding``
      - in
-     - 1, 6, 8, 2, 2
-     - channel commands from cpg_chan, one per cycle at most, always taken
+     - 1, 6, 8, 2, 2, 4
+     - channel commands from cpg_chan, one per cycle at most, always taken.
+       ``loop_cmd_aiding`` is the word in force of a START
+   * - ``loop_aid_valid``, ``loop_aid_channel``, ``loop_aid_word``,
+       ``loop_aid_block``
+     - in
+     - 1, 6, 4, 32
+     - accepted AIDING commands from cpg_chan, one-cycle pulse, always taken
    * - ``lstat_valid``, ``lstat_channel``, ``lstat_data``
      - out
      - 1, 6, ``CPG_LSTAT_W``
@@ -77,6 +91,12 @@ Ports
      - out/in
      -
      - DMA read client for the assistance rings
+   * - ``wr_req_valid``, ``wr_req_ready``, ``wr_req_accept``,
+       ``wr_req_ring``, ``wr_req_beats``, ``wr_data_valid``,
+       ``wr_data_ready``, ``wr_data``, ``wr_done_valid``, ``wr_done_error``
+     - out/in
+     -
+     - DMA write client 2 for the discriminator records (ring 132)
    * - ``reg_req_*``, ``reg_rsp_*``
      - in/out
      -
@@ -84,7 +104,8 @@ Ports
    * - ``irq_event``
      - out
      - ``CPG_IRQ_W``
-     - one-cycle pulses on ASSIST_UNDERRUN and WIPE_MISMATCH
+     - one-cycle pulses on ASSIST_UNDERRUN, WIPE_MISMATCH and RECORD (bit
+       ``CPG_IRQ_DISC_RECORD``, 19)
    * - ``time_break``
      - in
      - 1
@@ -108,12 +129,15 @@ The loop keeps for each channel an active flag, a run number and a mode.
    * - Kind
      - Effect
    * - ``CPG_CMD_START`` (1)
-     - The channel becomes active with run ``loop_cmd_run`` and mode
-       ``loop_cmd_mode``. All intake and integration state of the channel
-       returns to its start values, the assistance buffer is emptied, and the
-       channel's sticky status bits and wipe fallback are cleared.
+     - The channel becomes active with run ``loop_cmd_run``, mode
+       ``loop_cmd_mode`` and aiding word ``loop_cmd_aiding`` in force. All
+       intake and integration state of the channel returns to its start
+       values, the assistance buffer is emptied, the pending aiding word is
+       cleared, and the channel's sticky status bits and wipe fallback are
+       cleared.
    * - ``CPG_CMD_STOP`` (2)
-     - The channel becomes inactive. Its correction entry stays in the table.
+     - The channel becomes inactive, and its aiding word in force and pending
+       word are cleared. Its correction entry stays in the table.
    * - 0 or 3
      - Mode change. If the channel is active, its mode becomes
        ``loop_cmd_mode``. The run number is not checked.
@@ -273,9 +297,10 @@ dumps summed in a 5-bit ``n`` (modulo 32) and keeps two flags: ``wiped`` (every 
   ``wiped`` and ORs its underrun into ``underrun``.
 * A good dump with ``r = M - 1`` then ends the integration. If ``n = M`` the
   integration is complete and goes to the integration stage with the sums,
-  ``M``, the flags, the end period ``pe = p`` and the due block
-  ``k + 2`` (modulo 2^32). Otherwise it is counted in ``DISCARDED``. Either way
-  ``n`` is set to 0.
+  ``M``, the flags, the end period ``pe = p``, the block ``k`` and the due
+  block ``k + 2`` (modulo 2^32). The closing dump's epoch count and offset part
+  go with it for the record (see "Discriminator records"). Otherwise it is
+  counted in ``DISCARDED``. Either way ``n`` is set to 0.
 
 A dump that is stale, partial or invalid changes nothing, so the integration it
 falls into ends with ``n < M`` and is discarded. The loop then holds the last
@@ -435,13 +460,20 @@ rate of the prediction is already in the NCO, so the filter only tracks what
 the prediction missed, and its rate integrator is the NCO's own ``R_o``. The
 code loop is a carrier-aided DLL of first or second order.
 
-Mode gating selects the inputs of one update:
+The mode and the aiding word used by the integration (see "Aiding word")
+select the inputs of one update, with ``CODE`` and ``CARRIER`` the fields of the
+word:
 
 .. code-block:: text
 
-  pk = phi  if the mode has PLL terms, else 0
-  fk = fe   if the mode has FLL terms, else 0
-  dk = D    if the mode is not OFF,    else 0
+  pk = phi  if CARRIER = 1, or CARRIER = 0 and the mode has PLL terms, else 0
+  fk = fe   if CARRIER = 0 and the mode has FLL terms,                 else 0
+  dk = D    if the mode is not OFF and CODE = 0,                       else 0
+
+With the word 0 this is the plain mode gating of scalar tracking. A term that is
+switched off still has its proportional part taken back by the ``tp_prev`` and
+``td_prev`` rule below, and what the integral terms left in the offset part
+stays there.
 
 Each term multiplies a 32-bit signed coefficient ``K`` by its input exactly and
 rounds the product to the coefficient's own shift ``s`` (0 to 63):
@@ -527,6 +559,59 @@ early-late spacing:
      - 0
      - 0
 
+Aiding word
+-----------
+
+The loop keeps, per channel, the aiding word in force and one pending word with
+its block. A START puts ``loop_cmd_aiding`` in force and clears the pending
+word. STOP and a time break clear both. An accepted AIDING command
+(``loop_aid_valid``) makes ``loop_aid_word`` the pending word with block
+``loop_aid_block``, and replaces a pending word that has not yet taken effect.
+
+Once an integration has passed the integration stage's check of its channel,
+the loop asks for its word with the block ``k`` of the integration's last dump.
+If a word is pending and ``(k - b) mod 2^32 < 2^31`` for its block ``b``, the
+integration uses the pending word, which then becomes the word in force.
+Otherwise it uses the word in force. The word is asked for exactly once per
+integration, in the integration stage's second cycle, and the answer comes a
+cycle later.
+
+The word used decides the gating of the filter inputs (see "Loop filters"), the
+``AIDED`` status bit, whether a wipe-mismatch detection enters the wipe fallback
+(see "Wipe-mismatch detector") and whether the integration writes a record.
+Every discriminator, lock flag and C/N0 estimate is computed whatever the word,
+and a correction is written for every processed integration as before.
+
+Discriminator records
+---------------------
+
+Every processed integration whose word has ``RECORD`` set forms one record in
+the cycle of its ``lstat_valid`` pulse. The fields and their layout are those of
+the record table (Vector-tracking aiding, "Discriminator records"). Their
+sources in the loop are these:
+
+* ``PHI``, ``FE`` and ``DISC_CODE`` are ``phi``, ``fe`` and ``D`` before the
+  gating. ``PROMPT_I`` and ``PROMPT_Q`` are the 41-bit prompt sums after the
+  wipe, and ``NOISE`` is ``aN`` after this integration's update.
+* ``DFREQ``, ``DRATE`` and ``DCODE`` are ``dF``, ``dR`` and ``dG`` of this
+  update, and ``SEQ`` is the ``SEQ`` of its correction. In mode OFF no
+  correction is written, so these fields hold what the update computed and
+  ``SEQ`` holds the last correction's count.
+* ``GATE_PLL``, ``GATE_FLL`` and ``GATE_DLL`` are set when ``pk``, ``fk`` and
+  ``dk`` were taken from the errors, ``FE_VALID`` is the validity of ``fe``,
+  and ``LSTAT`` is this integration's ``lstat_data``.
+* ``BLOCK``, ``PERIOD``, ``COUNT``, ``CODE_DLL``, ``FREQ_O`` and ``RATE_O``
+  come from the closing dump. ``COUNT`` is twice the epoch's tracking index on
+  L1 and the index itself on L5, chosen by the dump's band flag
+  (``CPG_DFLAG_BAND``).
+* ``LOST`` is filled in by the record path, which keeps the loss counts.
+
+The record path holds eight records and writes each to ring 132 as one entry of
+8 beats, as write client 2 of the bus. A record that finds the FIFO full is
+dropped, and one the ring refuses or answers with an error is lost, both counted
+in the channel's loss count and in ``RECORDS_LOST``. A record written without an
+error is counted in ``RECORDS`` and pulses RECORD.
+
 Corrections
 -----------
 
@@ -573,16 +658,22 @@ valid, and both it and the previous integration are wiped. For each check the
 window count ``wc`` is incremented, and the mismatch count ``mc`` is
 incremented if ``|fe| >= 2^22`` (a quarter cycle or more). Then:
 
-* if ``mc > MM_THRESH`` the channel enters wipe fallback: the sticky
-  ``MISMATCH`` status bit is set, ``MISMATCHES`` is incremented,
-  ``CPG_IRQ_WIPE_MISMATCH`` is pulsed, and ``wc`` and ``mc`` are cleared;
+* if ``mc > MM_THRESH`` the sticky ``MISMATCH`` status bit is set,
+  ``MISMATCHES`` is incremented, ``CPG_IRQ_WIPE_MISMATCH`` is pulsed, and
+  ``wc`` and ``mc`` are cleared. The channel also enters wipe fallback, unless
+  ``CODE`` or ``CARRIER`` of the integration's aiding word is not 0;
 * otherwise, if ``wc`` reaches ``MM_WINDOW`` (0 is taken as 1), ``wc`` and
   ``mc`` are cleared.
+
+A channel that software holds through the aiding word trips the detector by
+chance at low C/N0, so for such a channel the loop only reports, and software
+decides. A fallback entered before the word changed stays until it is ended as
+below.
 
 In wipe fallback the intake stage stops wiping, so the PLL runs as a Costas loop
 and the FLL as a two-quadrant one. The fallback lasts until the next START,
 until software writes 1 to the ``MISMATCH`` status bit, or until ``ASSIST_EN``
-is written from 0 to 1. With the reset values (window 128, threshold 44) a
+is written from 0 to 1. Each of these also clears the ``MISMATCH`` bit. With the reset values (window 128, threshold 44) a
 correct stream at 18 dB-Hz with 20-ms integrations and 20-ms symbols gives about
 20 counts per window (a false detection about once in 2 x 10^7 windows), and a
 stream off by one symbol about 64, so it is found within one or two windows.
@@ -712,7 +803,10 @@ with the channel and ``lstat_data``:
    * - 23
      - ``COSTAS``
      - the integration was not wiped
-   * - 31:24
+   * - 24
+     - ``AIDED``
+     - ``CODE`` or ``CARRIER`` of the integration's aiding word is not 0
+   * - 31:25
      -
      - 0
 
@@ -790,10 +884,19 @@ offset not listed answers SLVERR.
      - ``FETCH_ERRORS``
      - RO
      - assistance requests ended with an error
+   * - ``0x44``
+     - ``RECORDS``
+     - RO
+     - records written to ring 132 without an error
+   * - ``0x48``
+     - ``RECORDS_LOST``
+     - RO
+     - records dropped at the FIFO, refused by the ring or answered with an
+       error
 
-Channel ``c`` has 64 bytes at ``0x6000 + 64c``. Offsets ``0x0C`` and ``0x3C``
-are unmapped, and every offset of a channel at or above the build's channel
-count answers SLVERR. ``CTRL`` and ``ASSIST_START`` are reset. The coefficient
+Channel ``c`` has 64 bytes at ``0x6000 + 64c``. Offset ``0x0C`` is unmapped,
+and every offset of a channel at or above the build's channel count answers
+SLVERR. ``CTRL`` and ``ASSIST_START`` are reset. The coefficient
 registers and ``CN0_OFFSET`` are held in RAM and are not reset, so software must
 write them before it starts the channel. Unused bits read as 0, and a write to
 ``STATUS`` changes only the two W1C bits.
@@ -838,6 +941,10 @@ write them before it starts the channel. Unused bits read as 0, and a write to
      - ``LSTAT``
      - RO
      - the channel's last ``lstat_data`` of the run, 0 after START
+   * - ``0x3C``
+     - ``AIDING``
+     - RO
+     - the word in force [3:0], the pending word [7:4], a word is pending [8]
 
 Writing ``CTRL`` with ``ASSIST_EN`` set while it was clear restarts the stream at
 word 0 and clears the channel's underrun state and wipe fallback. Writing 0 to
@@ -868,3 +975,14 @@ Where requests meet
    * - an assistance word arriving and a dump needing it
      - the dump sees the word only if the request's ``rd_done_valid`` came
        first
+   * - an AIDING command and an integration of the same channel inside the
+       loop
+     - the integration asks for its word once it has passed the integration
+       stage's check. A command before that is seen, a later one is not.
+       Because the command's block lies ahead of the integration's last dump,
+       only a replaced pending word can make a difference.
+   * - a use of the aiding word and a START, STOP or time break in one cycle
+     - the use sees the words of the cycle before, and the command then sets
+       them
+   * - a record and a full record FIFO or a refusing ring
+     - the record is dropped and counted, and the loop goes on
