@@ -527,9 +527,11 @@ below runs in both builds (``_l1l5`` suffix for the L1/L5 build).
        ``LOST`` and ``AIDED`` both set.
    * - ``loop_records``
      - A closed FLL-assisted PLL at 30 dB-Hz on the correlator model for 2 s,
-       with ``RECORD`` set in the START's word. The model's dumps carry its
-       offset part. 100 records, each bit for bit, with ``FREQ_O`` following
-       the loop.
+       with ``RECORD`` set in the START's word, and the carrier taken over
+       (``CARRIER`` 2) by an AIDING command after 1 s. The model's dumps carry
+       its offset part. 100 records, each bit for bit. After the take-over the
+       records show only the DLL on, ``DRATE`` 0, ``RATE_O`` held at the
+       non-zero value the PLL left and ``FREQ_O`` still moving.
    * - ``loop_record_loss``
      - The bus holds the FIFO full while 12 records are formed (4 dropped,
        the next record has ``LOST`` = 4), then refuses half the records and

@@ -161,6 +161,8 @@ module tb_loop #(
   int irq_mismatch_seen = 0;
   int irq_record_seen = 0;
   bit [3:0] closed_loop_word = 4'd0;
+  int closed_loop_aid_at = -1;
+  bit [3:0] closed_loop_aid_word = 4'd0;
   bit [191:0] expected_corr_queue[$];
   int check_lane = 0;
 

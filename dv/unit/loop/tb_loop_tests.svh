@@ -430,6 +430,9 @@ task automatic closed_loop(input int c, input real cn0_dbhz, input real run_seco
   settle = dumps / 10;
   if (settle > 5000) settle = 5000;
   for (int n = 0; n < dumps; n++) begin
+    if (n == closed_loop_aid_at) begin
+      aid_command(c, closed_loop_aid_word, 32'((corr.sample >> 10) + 3));
+    end
     send_dump(lane, corr.next_dump(c, rn, 18'd0));
     integ_error += corr.mean_error;
     if (n % 20 == 19) begin
@@ -867,25 +870,43 @@ task automatic test_aided_lost();
   check_counters();
 endtask
 
-// Records of a closed loop carry the offset part of their dumps
+// Records of a closed loop carry the offset part of their dumps. Halfway the
+// carrier is taken over, after which R_o must hold and F_o go on growing.
 task automatic test_records();
   real variance;
   real max_error;
   real last_error;
-  int  c;
-  bit  moved;
+  int c;
+  int external;
+  bit [1023:0] first;
   c = 0;
   closed_loop_word = 4'h8;
+  closed_loop_aid_at = 1000;
+  closed_loop_aid_word = 4'hC;
   closed_loop(c, 30.0, 2.0, 2, 0, -1, 0.0, variance, max_error, last_error);
   wait_records();
   if (rec_written[c].size() != 100) begin
     fail($sformatf("%0d records of 100 integrations", rec_written[c].size()));
   end
-  moved = 0;
+  external = 0;
   foreach (rec_written[c][n]) begin
-    if (n > 0 && rec_written[c][n][767:704] != rec_written[c][n-1][767:704]) moved = 1;
+    bit [1023:0] r;
+    r = rec_written[c][n];
+    if (r[27:24] != 4'hC) continue;
+    if (external == 0) first = r;
+    external++;
+    if (r[30:28] != 3'b100 || r[639:576] != 64'd0) begin
+      fail($sformatf(
+           "record %0d with the carrier external: gates %b, DRATE %h", n, r[30:28], r[639:576]));
+    end
+    if (external > 1 && (r[831:768] != first[831:768] || r[767:704] == first[767:704])) begin
+      fail($sformatf(
+           "record %0d: RATE_O %h, FREQ_O %h after the take-over", n, r[831:768], r[767:704]));
+    end
   end
-  if (!moved) fail("FREQ_O never changed in the records");
+  if (external < 40 || first[831:768] == 64'd0) begin
+    fail($sformatf("%0d records after the take-over, RATE_O %h", external, first[831:768]));
+  end
   check_counters();
 endtask
 
