@@ -853,13 +853,12 @@ task automatic test_aided_lost();
   gating_coefficients(c);
   set_control(c, 1, 20, 1'b0, 0);
   command(c, rn, 1, 3, 4'h9);
-  for (int p = 0; p < 40; p++) begin
+  for (int p = 0; p < 60; p++) begin
     bit [751:0] d;
     d = random_dump(c, rn, p, p, 18'd0);
-    if (p >= 20) begin
-      // prompt down to the noise level
-      d[144+:36] = 36'($signed(16'($urandom)));
-      d[180+:36] = 36'($signed(16'($urandom)));
+    if (p >= 30) begin
+      // no prompt power, so C/N0 reads 0
+      d[144+:72] = '0;
     end
     send_dump(lane, d);
   end
