@@ -161,9 +161,11 @@ module cpg_core #(
   wire [                NWR-1:0] wr_done_error;
 
   // ring move and TAIL wake
+  wire                           skip_req_valid;
   wire                           skip_req_ready;
+  wire [        `CPG_RING_W-1:0] skip_req_ring;
   wire                           tail_wake_valid;
-  wire [                    5:0] tail_wake_target;
+  wire [      `CPG_TARGET_W-1:0] tail_wake_target;
 
   // tracking streams
   wire                           l1_stream_valid;
@@ -276,6 +278,15 @@ module cpg_core #(
   wire [               `CPG_RUN_W-1:0] loop_cmd_run;
   wire [                          1:0] loop_cmd_kind;
   wire [              `CPG_MODE_W-1:0] loop_cmd_mode;
+  wire [               `CPG_AID_W-1:0] loop_cmd_aiding;
+  wire                                 loop_aid_valid;
+  wire [                `CPG_CH_W-1:0] loop_aid_channel;
+  wire [               `CPG_AID_W-1:0] loop_aid_word;
+  wire [             `CPG_BLOCK_W-1:0] loop_aid_block;
+  wire                                 flush_valid;
+  wire [            `CPG_TARGET_W-1:0] flush_target;
+  wire [             `CPG_BLOCK_W-1:0] flush_block;
+  wire                                 flush_done;
   wire                                 lstat_valid;
   wire [                `CPG_CH_W-1:0] lstat_channel;
   wire [             `CPG_LSTAT_W-1:0] lstat_data;
@@ -376,33 +387,12 @@ module cpg_core #(
       .wr_data         (wr_data),
       .wr_done_valid   (wr_done_valid),
       .wr_done_error   (wr_done_error),
-      .skip_req_valid  (1'b0),
+      .skip_req_valid  (skip_req_valid),
       .skip_req_ready  (skip_req_ready),
-      .skip_req_ring   ({`CPG_RING_W{1'b0}}),
+      .skip_req_ring   (skip_req_ring),
       .tail_wake_valid (tail_wake_valid),
       .tail_wake_target(tail_wake_target)
   );
-
-  // TIE-OFF until the loop and pred ports are wired: write client 2 never
-  // asks, no ring move is requested and the TAIL wake goes nowhere.
-  assign wr_req_valid[`CPG_WR_LOOP] = 1'b0;
-  assign wr_req_ring[`CPG_WR_LOOP*`CPG_RING_W+:`CPG_RING_W] = `CPG_RING_DISC;
-  assign wr_req_beats[`CPG_WR_LOOP*`CPG_WR_BEATS_W+:`CPG_WR_BEATS_W] = `CPG_DREC_BEATS;
-  assign wr_data_valid[`CPG_WR_LOOP] = 1'b0;
-  assign wr_data[`CPG_WR_LOOP*`CPG_AXI_DATA_W+:`CPG_AXI_DATA_W] = {`CPG_AXI_DATA_W{1'b0}};
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_bus_tieoff = ^{
-    skip_req_ready,
-    tail_wake_valid,
-    tail_wake_target,
-    wr_req_ready[`CPG_WR_LOOP],
-    wr_req_accept[`CPG_WR_LOOP],
-    wr_data_ready[`CPG_WR_LOOP],
-    wr_done_valid[`CPG_WR_LOOP],
-    wr_done_error[`CPG_WR_LOOP]
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // band capture and crossing
   cpg_fe #(
@@ -494,36 +484,45 @@ module cpg_core #(
   cpg_pred #(
       .L5_EN(L5_EN)
   ) u_pred (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .reg_req_valid  (reg_req_valid[`CPG_RC_PRED]),
-      .reg_req_write  (reg_req_write),
-      .reg_req_addr   (reg_req_addr),
-      .reg_req_wdata  (reg_req_wdata),
-      .reg_rsp_valid  (reg_rsp_valid[`CPG_RC_PRED]),
-      .reg_rsp_rdata  (reg_rsp_rdata[`CPG_RC_PRED*`CPG_REG_DATA_W+:`CPG_REG_DATA_W]),
-      .reg_rsp_error  (reg_rsp_error[`CPG_RC_PRED]),
-      .irq_event      (irq_event_pred),
-      .time_break     (time_break),
-      .target_enable  (target_enable),
-      .rd_req_valid   (rd_req_valid[`CPG_RD_PRED]),
-      .rd_req_ready   (rd_req_ready[`CPG_RD_PRED]),
-      .rd_req_ring    (rd_req_ring[`CPG_RD_PRED*`CPG_RING_W+:`CPG_RING_W]),
-      .rd_req_count   (rd_req_count[`CPG_RD_PRED*`CPG_RD_COUNT_W+:`CPG_RD_COUNT_W]),
-      .rd_data_valid  (rd_data_valid[`CPG_RD_PRED]),
-      .rd_data        (rd_data[`CPG_RD_PRED*`CPG_AXI_DATA_W+:`CPG_AXI_DATA_W]),
-      .rd_data_last   (rd_data_last[`CPG_RD_PRED]),
-      .rd_done_valid  (rd_done_valid[`CPG_RD_PRED]),
-      .rd_done_count  (rd_done_count[`CPG_RD_PRED*`CPG_RD_COUNT_W+:`CPG_RD_COUNT_W]),
-      .rd_done_error  (rd_done_error[`CPG_RD_PRED]),
-      .seg_req_valid  (seg_req_valid),
-      .seg_req_ready  (seg_req_ready),
-      .seg_req_target (seg_req_target),
-      .seg_rsp_valid  (seg_rsp_valid),
-      .seg_rsp_present(seg_rsp_present),
-      .seg_rsp_data   (seg_rsp_data),
-      .seg_pop_valid  (seg_pop_valid),
-      .seg_pop_target (seg_pop_target)
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .reg_req_valid   (reg_req_valid[`CPG_RC_PRED]),
+      .reg_req_write   (reg_req_write),
+      .reg_req_addr    (reg_req_addr),
+      .reg_req_wdata   (reg_req_wdata),
+      .reg_rsp_valid   (reg_rsp_valid[`CPG_RC_PRED]),
+      .reg_rsp_rdata   (reg_rsp_rdata[`CPG_RC_PRED*`CPG_REG_DATA_W+:`CPG_REG_DATA_W]),
+      .reg_rsp_error   (reg_rsp_error[`CPG_RC_PRED]),
+      .irq_event       (irq_event_pred),
+      .time_break      (time_break),
+      .target_enable   (target_enable),
+      .flush_valid     (flush_valid),
+      .flush_target    (flush_target),
+      .flush_block     (flush_block),
+      .flush_done      (flush_done),
+      .skip_req_valid  (skip_req_valid),
+      .skip_req_ready  (skip_req_ready),
+      .skip_req_ring   (skip_req_ring),
+      .tail_wake_valid (tail_wake_valid),
+      .tail_wake_target(tail_wake_target),
+      .rd_req_valid    (rd_req_valid[`CPG_RD_PRED]),
+      .rd_req_ready    (rd_req_ready[`CPG_RD_PRED]),
+      .rd_req_ring     (rd_req_ring[`CPG_RD_PRED*`CPG_RING_W+:`CPG_RING_W]),
+      .rd_req_count    (rd_req_count[`CPG_RD_PRED*`CPG_RD_COUNT_W+:`CPG_RD_COUNT_W]),
+      .rd_data_valid   (rd_data_valid[`CPG_RD_PRED]),
+      .rd_data         (rd_data[`CPG_RD_PRED*`CPG_AXI_DATA_W+:`CPG_AXI_DATA_W]),
+      .rd_data_last    (rd_data_last[`CPG_RD_PRED]),
+      .rd_done_valid   (rd_done_valid[`CPG_RD_PRED]),
+      .rd_done_count   (rd_done_count[`CPG_RD_PRED*`CPG_RD_COUNT_W+:`CPG_RD_COUNT_W]),
+      .rd_done_error   (rd_done_error[`CPG_RD_PRED]),
+      .seg_req_valid   (seg_req_valid),
+      .seg_req_ready   (seg_req_ready),
+      .seg_req_target  (seg_req_target),
+      .seg_rsp_valid   (seg_rsp_valid),
+      .seg_rsp_present (seg_rsp_present),
+      .seg_rsp_data    (seg_rsp_data),
+      .seg_pop_valid   (seg_pop_valid),
+      .seg_pop_target  (seg_pop_target)
   );
 
   // code memory and target configuration
@@ -653,9 +652,24 @@ module cpg_core #(
       .loop_cmd_run    (loop_cmd_run),
       .loop_cmd_kind   (loop_cmd_kind),
       .loop_cmd_mode   (loop_cmd_mode),
+      .loop_cmd_aiding (loop_cmd_aiding),
+      .loop_aid_valid  (loop_aid_valid),
+      .loop_aid_channel(loop_aid_channel),
+      .loop_aid_word   (loop_aid_word),
+      .loop_aid_block  (loop_aid_block),
       .lstat_valid     (lstat_valid),
       .lstat_channel   (lstat_channel),
       .lstat_data      (lstat_data),
+      .wr_req_valid    (wr_req_valid[`CPG_WR_LOOP]),
+      .wr_req_ready    (wr_req_ready[`CPG_WR_LOOP]),
+      .wr_req_accept   (wr_req_accept[`CPG_WR_LOOP]),
+      .wr_req_ring     (wr_req_ring[`CPG_WR_LOOP*`CPG_RING_W+:`CPG_RING_W]),
+      .wr_req_beats    (wr_req_beats[`CPG_WR_LOOP*`CPG_WR_BEATS_W+:`CPG_WR_BEATS_W]),
+      .wr_data_valid   (wr_data_valid[`CPG_WR_LOOP]),
+      .wr_data_ready   (wr_data_ready[`CPG_WR_LOOP]),
+      .wr_data         (wr_data[`CPG_WR_LOOP*`CPG_AXI_DATA_W+:`CPG_AXI_DATA_W]),
+      .wr_done_valid   (wr_done_valid[`CPG_WR_LOOP]),
+      .wr_done_error   (wr_done_error[`CPG_WR_LOOP]),
       .rd_req_valid    (rd_req_valid[`CPG_RD_LOOP]),
       .rd_req_ready    (rd_req_ready[`CPG_RD_LOOP]),
       .rd_req_ring     (rd_req_ring[`CPG_RD_LOOP*`CPG_RING_W+:`CPG_RING_W]),
@@ -699,6 +713,15 @@ module cpg_core #(
       .loop_cmd_run    (loop_cmd_run),
       .loop_cmd_kind   (loop_cmd_kind),
       .loop_cmd_mode   (loop_cmd_mode),
+      .loop_cmd_aiding (loop_cmd_aiding),
+      .loop_aid_valid  (loop_aid_valid),
+      .loop_aid_channel(loop_aid_channel),
+      .loop_aid_word   (loop_aid_word),
+      .loop_aid_block  (loop_aid_block),
+      .flush_valid     (flush_valid),
+      .flush_target    (flush_target),
+      .flush_block     (flush_block),
+      .flush_done      (flush_done),
       .lstat_valid     (lstat_valid),
       .lstat_channel   (lstat_channel),
       .lstat_data      (lstat_data),
