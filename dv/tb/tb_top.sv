@@ -439,7 +439,7 @@ module tb_top;
     unmapped_access(ring_reg(NUM_TARGETS, 0));
     unmapped_access(ring_reg(63, 0));
     unmapped_access(ring_reg(64 + NUM_TARGETS, 2));
-    unmapped_access(ring_reg(132, 0));
+    unmapped_access(ring_reg(133, 0));
     unmapped_access(ring_reg(255, 0));
 
     // interrupt registers use bits 19:0
