@@ -390,6 +390,23 @@ block start of the case's channel, after the block's correction and segment
 switch, and the prediction context the lane writes back for the next block.
 The model's README describes them and their files.
 
+Every dump is compared in full, so its offset part (``F_o``, ``R_o`` and
+``G_dll`` at the epoch sample) is checked bit for bit in every lane test. In
+``corr_model_offset_epoch_corrections`` and its L5 twin ``R_o`` is not 0 from
+the START, so ``F_o`` grows between epochs. A correction with ``dF``, ``dR`` and
+``dG`` is due at a block whose first sample is a code epoch, and on L1 a second
+one is due at the block after an epoch in the last 31 samples of a block, which
+the lane sends in that block's turn. The case writer's ``corr_offset`` and
+``corr_l5_offset`` run four channels of a lane with ``R_o`` not 0: a correction
+on an epoch at a block's first sample, epochs on a block's last sample and in
+its last 31 samples with a correction at the next block, and a START at a block
+whose first sample is an epoch of the old run, whose dump is dropped. The
+writer checks that each of these epochs is where it was placed. The bound
+checker of the lane datapath (``offset_closed_form``) asserts at every close
+that the offset part equals the closed form from the block start of the turn
+that reached the epoch, or that block start itself for an epoch on a block's
+first sample.
+
 Handover engine and NCO jump
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -403,6 +420,54 @@ Several multiplier operands are kept in two or more registers to spread their
 load, and the bound checkers assert that each copy holds the operand's value
 whenever its products are formed and that the phase and code sums have settled
 when the engine answers.
+
+Channel control
+~~~~~~~~~~~~~~~
+
+``tb_chan`` checks cpg_chan against a reference of its own built from the
+specification: states, mailbox entries read by four lanes, loop commands,
+results and counters. Each test runs on the L1 top and on the L1/L5 top, where
+it also uses L5 channels. A stub stands in for cpg_pred's side of the flush and
+answers ``flush_done`` after a set delay, at once in a time break, or never.
+For every command the testbench compares the ``loop_aid`` and ``flush`` pulses
+with the reference, their fields and cycles included: one pulse each, both in
+one cycle, and the answer in the cycle of the pulse, or in the cycle after
+``flush_done`` with FLUSH.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``chan_aiding``
+     - The ``AIDING`` register (reset 0, bits 3:0, SLVERR for ``CARRIER`` = 3),
+       the refusals in their order, a block exactly two ahead, one block late
+       and across 2^31, NEXT, the other band's block, each running state, the
+       staged word with START and none with STOP, and kinds 0 and 5 to 7.
+   * - ``chan_aiding_flush``
+     - FLUSH answered after a ``flush_done`` 1, 12 and 35 cycles late, never
+       answered (the write answered within 64 cycles, a second FLUSH refused
+       with BUSY until a late ``flush_done``), and cut short by a time break
+       with the command staying accepted.
+   * - ``chan_aiding_lost``
+     - LOST with AIDED set judged by the lock flags through every state, AIDED
+       alone, LOST alone, and an AIDING meeting a loss word at 16 distances
+       with both outcomes seen.
+   * - ``chan_aiding_handover``
+     - AIDING refused with BUSY during a handover, and the commit taking the
+       ``AIDING`` register as written during the handover.
+   * - ``chan_aiding_race``
+     - ``chan_race`` with AIDING commands, FLUSH and aided status words mixed
+       in.
+   * - ``chan_aiding_reset``
+     - Reset while a FLUSH waits, the ``AIDING`` register read as the first
+       access after it, then a FLUSH taken again.
+
+The bound checker asserts that an aiding change goes only to a running
+channel and never with a loop command, that at most one flush is outstanding,
+that ``flush_done`` comes only while one is, and that the write of a FLUSH is
+answered after its ``flush_done`` unless the 64-cycle limit is near.
 
 Front-end statistics
 ~~~~~~~~~~~~~~~~~~~~
@@ -547,6 +612,179 @@ pulses two cycles after each done without error. Cover points include a
 pending word applied at distance 2^31 - 1, an aid replacing a pending one,
 a FIFO drop, a refusal, an error and a push meeting a bus drop of any
 channel.
+
+Prediction queues
+~~~~~~~~~~~~~~~~~
+
+``tb_pred`` tests ``cpg_pred`` in both builds (``tb_pred`` for L1,
+``tb_pred_l1l5``) against a model of its own that keeps every prediction ring,
+every queue and the reader's requests in flight. The reader model takes a
+request after 0 to 3 cycles, fails the run on a fifth request in flight or a
+second one for the same ring, and answers them in order once their latency has passed, with random gaps between beats, the done 1
+to 4 cycles after the last beat, and sometimes the next request's first beat in
+the cycle of a done. With ``+done_with_last_pct`` some dones come with the last
+beat instead. The latency is 1 to 20 cycles, or fixed with
+``+read_latency``. The bus side of a flush is modelled too: the move empties the
+ring, a request taken before it leaves ``HEAD`` alone, and ``skip_req_ready``
+comes after a random wait. Every lookup answer, queue level and counter is
+compared, and ``flush_done`` is checked in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``pred_registers``
+     - Register map, SLVERR cases, ``LEVEL`` of a resting target and of one
+       with a request in flight.
+   * - ``pred_flush``, ``pred_flush_l1l5``
+     - A disabled target and a time break empty the queues, which refill from
+       the rings.
+   * - ``pred_traffic``, ``pred_traffic_l1l5``
+     - 40,000 cycles of lookups, pops (two clients on one target, a pop
+       meeting a commit) and ring posting, with four requests in flight.
+   * - ``pred_errors_toggles``, ``pred_errors_toggles_l1l5``
+     - The same with read errors, enable toggles and time breaks (also built
+       with Verilator).
+   * - ``pred_reset``, ``pred_reset_l1l5``
+     - A core reset in mid-traffic and a register read in the first cycle
+       after it (also built with Verilator).
+   * - ``pred_aiding_flush``, ``pred_aiding_flush_l1l5``
+     - Flushes of queues holding 0 to 4 segments, every split between kept
+       and removed, on three channels of each band. The last kept segment
+       switches one sample before the block on L1 and two on L5 (``START`` is
+       even), and the first removed one on the block's first sample, so
+       ``START >> 1`` against ``START`` is told apart. The ring is moved, and a segment written after the answer is
+       fetched.
+   * - ``pred_flush_in_flight``, ``pred_flush_in_flight_l1l5``
+     - A flush while a refill waits 300 cycles for its answer (the entries are
+       lost and ``HEAD`` stays where the move put it), and a flush while a
+       request waits for ready (no move until it is taken).
+   * - ``pred_flush_break``, ``pred_flush_break_l1l5``
+     - A time break in the cycle of the flush, while the move waits for the
+       bus and while a request waits for ready: ``flush_done`` in the next
+       cycle, no move, and the target fetches again.
+   * - ``pred_tail_wake``, ``pred_tail_wake_l1l5``
+     - 16 resting targets, each written and woken at a random point of the
+       retry period, half of them with a request in flight that comes back
+       empty. Served within 60 cycles, or within 460 with the request in
+       flight at a 200-cycle latency.
+   * - ``pred_fetch_time``, ``pred_fetch_time_l1l5``,
+       ``pred_fetch_time_slow_l1l5``
+     - Every ring empty and every target resting, then one segment for each
+       target at once with its TAIL wake. The time until the last target's
+       segment joins its queue must stay within 16,900 cycles.
+   * - ``pred_reset_flush``, ``pred_reset_flush_l1l5``
+     - A core reset while the move waits for the bus: no ``flush_done``, the
+       first register read after the reset, then a flush that runs as usual.
+   * - ``pred_aiding_traffic``, ``pred_aiding_traffic_l1l5``
+     - Traffic with random flushes and TAIL wakes on 20% of the posted
+       segments, in L1 with a 40-cycle latency and 10% of the dones with the
+       last beat, in L1/L5 with read errors, enable toggles and time breaks.
+
+The fetch times were measured with ``make test TESTS_ONLY="pred_fetch_time*"``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Targets
+     - Read latency (cycles)
+     - Last target served (cycles)
+   * - ``pred_fetch_time``
+     - 26
+     - 256
+     - 1,980
+   * - ``pred_fetch_time_l1l5``
+     - 38
+     - 256
+     - 2,796
+   * - ``pred_fetch_time_slow_l1l5``
+     - 38
+     - 1,024
+     - 10,541
+
+The reader model adds no ring table accesses, so these times leave out what the
+bus spends per request beyond the latency.
+
+The bound checker asserts that at most four requests are in flight, each for a
+ring with no other request in flight, that the beats and the done of each
+request match its count, that ``skip_req_valid`` is raised only for the
+pending flush and never while a request of its ring waits for ready, that it
+is held until taken unless a time break ends the flush, and that every flush
+gets exactly one ``flush_done``, in the cycle after its move is taken or after
+the time break.
+
+Tracking loops and aiding
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_loop`` drives dumps, commands and AIDING commands into ``cpg_loop`` and
+checks every status word, correction and register against its own fixed-point
+model of the tracking-loop section. The model keeps each channel's aiding word
+in force and pending word, gates the filter inputs by mode and word, applies
+the mismatch rule and the ``AIDED`` bit, and forms every discriminator record.
+Each record is compared bit for bit as the integration stage forms it. A write
+responder on the bus side accepts, refuses or fails records at random, and the
+testbench mirrors the record FIFO and the loss counts, so every record that
+reaches the bus is compared with its ``LOST`` field. ``RECORDS``,
+``RECORDS_LOST``, the RECORD interrupts and every channel's ``AIDING`` register
+are checked at the end of each test. The random and reset tests run with random
+aiding words, AIDING commands and random bus refusals and errors. Each test
+below runs in both builds (``_l1l5`` suffix for the L1/L5 build).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``loop_gating``
+     - Every mode with every word (``CODE`` 0 and 1, ``CARRIER`` 0 to 2,
+       ``RECORD`` 0 and 1), with random coefficients. Corrections, status words
+       and records bit for bit, no record without ``RECORD``, and all eight
+       gate patterns seen in the records.
+   * - ``loop_aiding_block``
+     - AIDING commands that switch ``CODE`` to 1 and back, ``CARRIER`` to 1
+       and back and ``CARRIER`` to 2 and back, with dumps one block apart
+       across the wrap of the block count. The records of blocks ``b - 1``
+       and ``b`` show the old and the new word, and ``AIDING`` reads the
+       pending word before ``b`` and the word in force after it.
+   * - ``loop_aiding_pending``
+     - A pending word replaced before its block takes no effect, and the
+       replacing word takes effect at its own block. A START before the block
+       clears the pending word and puts its own word in force. STOP and a time
+       break clear both words.
+   * - ``loop_aided_mismatch``
+     - A wiped channel with ``CARRIER`` 2 and random prompt phases through
+       repeated mismatch detections: ``MISMATCHES``, interrupts and the sticky
+       ``MISMATCH`` bit, no fallback, status words wiped and ``AIDED``. After
+       ``MISMATCH`` is cleared and the word returns to 0 at a block, the next
+       detection enters the fallback.
+   * - ``loop_aided_lost``
+     - Code lock gained and lost with ``CODE`` 1, giving status words with
+       ``LOST`` and ``AIDED`` both set.
+   * - ``loop_records``
+     - A closed FLL-assisted PLL at 30 dB-Hz on the correlator model for 2 s,
+       with ``RECORD`` set in the START's word, and the carrier taken over
+       (``CARRIER`` 2) by an AIDING command after 1 s. The model's dumps carry
+       its offset part. 100 records, each bit for bit. After the take-over the
+       records show only the DLL on, ``DRATE`` 0, ``RATE_O`` held at the
+       non-zero value the PLL left and ``FREQ_O`` still moving.
+   * - ``loop_record_loss``
+     - The bus holds the FIFO full while 12 records are formed (4 dropped,
+       the next record has ``LOST`` = 4), then refuses half the records and
+       fails 30% of the rest. The ``LOST`` fields of the written records plus
+       the count still held add up to ``RECORDS_LOST``.
+
+The bound checker asserts that the word is asked for exactly once per
+integration that passed the check, for a channel of the build, that a record
+leaves only with a status word of an active channel whose word has ``RECORD``
+set and always then, that a fallback comes only with a mismatch detection, and
+that record writes go one at a time to ring 132 with eight beats after an
+accept. It covers a record, a record dropped at the FIFO, a refused record and a
+mismatch detection without fallback. The loss counts saturate at 65535, which
+no unit test reaches.
 
 PPS_EN next to a kept second
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
