@@ -90,6 +90,9 @@ module tb_loop_record #(
   int failed;
   int fifo_drops;
   int max_lost_seen;
+  int same_channel_meets;
+  int resets_streaming;
+  int resets_busy;
 
   record_t r;
   record_t popped;
@@ -244,6 +247,8 @@ module tb_loop_record #(
       end
 
       if (irq_record) irq_count++;
+      if (u_dut.in_push_reg && u_dut.bus_drop_reg && u_dut.in_channel_reg == u_dut.bus_channel_reg)
+        same_channel_meets++;
     end
   end
 
@@ -256,6 +261,8 @@ module tb_loop_record #(
   endtask
 
   task automatic do_reset(int length);
+    if (u_dut.state_reg == 2'd2) resets_streaming++;
+    if (u_dut.state_reg != 2'd0) resets_busy++;
     rst_n <= 1'b0;
     rec_valid <= 1'b0;
     repeat (length) @(posedge clk);
@@ -274,6 +281,20 @@ module tb_loop_record #(
     rec_valid <= 1'b1;
     random_record(ch);
     @(posedge clk);
+    rec_valid <= 1'b0;
+  endtask
+
+  task automatic wait_cycles(int count);
+    for (int i = 0; i < count; i++) @(posedge clk);
+  endtask
+
+  // Back-to-back records on channels 0 to last_channel
+  task automatic send_burst(int count, int last_channel);
+    for (int i = 0; i < count; i++) begin
+      rec_valid <= 1'b1;
+      random_record($urandom_range(0, last_channel));
+      @(posedge clk);
+    end
     rec_valid <= 1'b0;
   endtask
 
@@ -310,9 +331,9 @@ module tb_loop_record #(
                       0, 2));
         @(posedge clk);
         rec_valid <= 1'b0;
-        if ($urandom_range(0, 2) == 0) repeat ($urandom_range(0, gap_max)) @(posedge clk);
+        if ($urandom_range(0, 2) == 0) wait_cycles($urandom_range(0, gap_max));
       end
-      repeat ($urandom_range(0, 200)) @(posedge clk);
+      wait_cycles($urandom_range(0, 200));
     end
   endtask
 
@@ -359,8 +380,8 @@ module tb_loop_record #(
   task automatic test_full();
     set_bus(30, 10, 10, 30, 20);
     for (int round = 0; round < 20; round++) begin
-      repeat ($urandom_range(9, 40)) send_record($urandom_range(0, 3));
-      repeat ($urandom_range(0, 300)) @(posedge clk);
+      send_burst($urandom_range(9, 40), 3);
+      wait_cycles($urandom_range(0, 300));
     end
     flush_counts("full");
   endtask
@@ -370,8 +391,8 @@ module tb_loop_record #(
   task automatic test_reset();
     for (int i = 0; i < 40; i++) begin
       set_bus($urandom_range(0, 10), 10, 10, $urandom_range(10, 100), 10);
-      repeat ($urandom_range(1, 12)) send_record($urandom_range(0, NUM_CH - 1));
-      repeat ($urandom_range(0, 60)) @(posedge clk);
+      send_burst($urandom_range(1, 12), NUM_CH - 1);
+      wait_cycles($urandom_range(0, 60));
       do_reset($urandom_range(1, 3));
       set_bus(2, 0, 0, 100, 3);
       send_record($urandom_range(0, NUM_CH - 1));
@@ -394,6 +415,9 @@ module tb_loop_record #(
     failed = 0;
     fifo_drops = 0;
     max_lost_seen = 0;
+    same_channel_meets = 0;
+    resets_streaming = 0;
+    resets_busy = 0;
     rec_valid = 1'b0;
     rec_data = '0;
     wr_req_accept = 1'b0;
@@ -405,9 +429,9 @@ module tb_loop_record #(
     if (test_name == "bursts") begin
       test_bursts(300);
       flush_counts("bursts");
-      if (fifo_drops == 0 || refused == 0 || failed == 0) begin
+      if (fifo_drops == 0 || refused == 0 || failed == 0 || same_channel_meets == 0) begin
         errors++;
-        $error("no FIFO drop, refusal or error in the run");
+        $error("no FIFO drop, refusal, error or push meeting a drop of its channel");
       end
     end else if (test_name == "full") begin
       test_full();
@@ -419,6 +443,12 @@ module tb_loop_record #(
       test_saturation();
     end else if (test_name == "reset") begin
       test_reset();
+      $display("resets with a record on the bus %0d, while streaming %0d", resets_busy,
+               resets_streaming);
+      if (resets_streaming < 5) begin
+        errors++;
+        $error("only %0d resets while a record was streamed", resets_streaming);
+      end
     end else begin
       errors++;
       $error("unknown test %s", test_name);
@@ -426,6 +456,7 @@ module tb_loop_record #(
 
     $display("written %0d, refused %0d, failed %0d, dropped at the FIFO %0d, largest LOST %0d",
              written, refused, failed, fifo_drops, max_lost_seen);
+    $display("pushes meeting a drop of their channel %0d", same_channel_meets);
     if (errors == 0 && written > 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");
     $finish;
