@@ -142,6 +142,7 @@ module cpg_loop_intake #(
   reg [`CPG_BLOCK_W-1:0] block_reg;
   reg [2:0] flags_reg;
   reg killed_reg;
+  wire [IDX_W-1:0] index = channel_reg[IDX_W-1:0];
 
   // Closing epoch and offset part, passed on for the discriminator record
   reg [63:0] epoch_reg;
@@ -150,7 +151,6 @@ module cpg_loop_intake #(
   reg [63:0] rate_offset_reg;
   reg [31:0] code_offset_reg;
   wire [63:0] epoch_count = band_reg ? epoch_reg : {epoch_reg[62:0], 1'b0};
-  wire [IDX_W-1:0] index = channel_reg[IDX_W-1:0];
 
   // Channel inputs and flags padded with zeros to every index, so that no read
   // by index passes their end

@@ -62,7 +62,7 @@ module cpg_loop_regs #(
     input [         `CPG_CH_W-1:0] lstat_channel,
     input [      `CPG_LSTAT_W-1:0] lstat_data,
 
-    // aiding words, answered within two cycles
+    // aiding words of one channel, taken two cycles after the channel is set
     output [`CPG_CH_W-1:0] aiding_channel,
     input  [          8:0] aiding_status,
 
