@@ -290,23 +290,24 @@ module cpg_loop_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cn0_avg_reg       <= 4'd5;
-      amp_avg_reg       <= 4'd5;
-      lock_avg_reg      <= 4'd3;
-      pl_ratio_reg      <= 8'd24;
-      lock_in_reg       <= 8'd8;
-      lock_out_reg      <= 8'd16;
-      fl_thresh_reg     <= 24'd838861;
-      cl_thresh_reg     <= 16'd6400;
-      bs_thresh_reg     <= 8'd16;
-      mm_window_reg     <= 8'd128;
-      mm_thresh_reg     <= 8'd44;
-      assist_en_reg     <= {NUM_CH{1'b0}};
-      lstat_seen_reg    <= {NUM_CH{1'b0}};
-      rsp_state_reg     <= RSP_IDLE;
-      rsp_valid_reg     <= 1'b0;
-      rsp_error_reg     <= 1'b0;
-      cfg_read_done_reg <= 1'b0;
+      cn0_avg_reg        <= 4'd5;
+      amp_avg_reg        <= 4'd5;
+      lock_avg_reg       <= 4'd3;
+      pl_ratio_reg       <= 8'd24;
+      lock_in_reg        <= 8'd8;
+      lock_out_reg       <= 8'd16;
+      fl_thresh_reg      <= 24'd838861;
+      cl_thresh_reg      <= 16'd6400;
+      bs_thresh_reg      <= 8'd16;
+      mm_window_reg      <= 8'd128;
+      mm_thresh_reg      <= 8'd44;
+      assist_en_reg      <= {NUM_CH{1'b0}};
+      lstat_seen_reg     <= {NUM_CH{1'b0}};
+      rsp_state_reg      <= RSP_IDLE;
+      rsp_valid_reg      <= 1'b0;
+      rsp_error_reg      <= 1'b0;
+      cfg_read_done_reg  <= 1'b0;
+      aiding_channel_reg <= {CW{1'b0}};
       for (c = 0; c < NUM_CH; c = c + 1) begin
         int_len_reg[c]      <= 5'd1;
         sym_len_reg[c]      <= 5'd20;

@@ -24,4 +24,6 @@
 ../../../rtl/cpg_loop.v
 ../../checkers/cpg_fifo_sync_chk.sv
 ../../checkers/cpg_loop_chk.sv
+../../checkers/cpg_loop_aiding_chk.sv
+../../checkers/cpg_loop_record_chk.sv
 tb_loop.sv
