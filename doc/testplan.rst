@@ -538,8 +538,9 @@ below runs in both builds (``_l1l5`` suffix for the L1/L5 build).
        fails 30% of the rest. The ``LOST`` fields of the written records plus
        the count still held add up to ``RECORDS_LOST``.
 
-The bound checker asserts that the word is asked for exactly once per
-integration that passed the check, for a channel of the build, that a record
+The checkers of ``cpg_loop_aiding`` and ``cpg_loop_record`` are bound in
+these runs too. The loop's own bound checker asserts that the word is asked
+for exactly once per integration that passed the check, for a channel of the build, that a record
 leaves only with a status word of an active channel whose word has ``RECORD``
 set and always then, that a fallback comes only with a mismatch detection, and
 that record writes go one at a time to ring 132 with eight beats after an

@@ -189,8 +189,9 @@ Dump intake
 A dump carries six complex 36-bit sums (tap ``t`` has I at
 ``acc[72t +: 36]`` and Q at ``acc[72t + 36 +: 36]``), the channel, the run, the
 ended period count ``p``, the epoch's tracking index, the block ``k`` of the
-epoch sample and flags. The loop uses the early, prompt, late and noise taps.
-The very-early and very-late taps are not used.
+epoch sample, flags and the lane's offset part at the epoch sample. The loop uses
+the early, prompt, late and noise taps. The very-early and very-late taps are
+not used, and the epoch index and the offset part only go into records.
 
 Each dump goes through these checks in order, and the first that applies ends
 its processing:
