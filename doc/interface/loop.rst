@@ -581,7 +581,11 @@ The word used decides the gating of the filter inputs (see "Loop filters"), the
 ``AIDED`` status bit, whether a wipe-mismatch detection enters the wipe fallback
 (see "Wipe-mismatch detector") and whether the integration writes a record.
 Every discriminator, lock flag and C/N0 estimate is computed whatever the word,
-and a correction is written for every processed integration as before.
+and a correction is written for every processed integration as before. For
+example, a channel in mode FLL_PLL with the word ``0xC`` (``RECORD``, ``CARRIER``
+2) updates with ``pk = fk = 0`` and ``dk = D``. Its corrections then have ``dR``
+of 0, its status words have ``AIDED`` set, and its records show ``GATE_DLL``
+alone.
 
 Discriminator records
 ---------------------
