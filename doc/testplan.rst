@@ -484,11 +484,13 @@ Prediction queues
 ``tb_pred_l1l5``) against a model of its own that keeps every prediction ring,
 every queue and the reader's requests in flight. The reader model takes a
 request after 0 to 3 cycles, fails the run on a fifth request in flight or a
-second one for the same ring, and answers them in order once their latency has passed, with random gaps between beats, the done 1
-to 4 cycles after the last beat, and sometimes the next request's first beat in
-the cycle of a done. With ``+done_with_last_pct`` some dones come with the last
-beat instead. The latency is 1 to 20 cycles, or fixed with
-``+read_latency``. The bus side of a flush is modelled too: the move empties the
+second one for the same ring, and answers each once its latency has passed.
+The beats come in request order with random gaps, often before the done of an
+earlier request, and each done comes 1 to 4 cycles after the request's last
+beat and after every earlier done (with ``+done_with_last_pct``, some come with
+the last beat). An open request that reads nothing holds back later beats until
+its done, which may come with the next beat. The latency is 1 to 20 cycles, or
+fixed with ``+read_latency``. The bus side of a flush is modelled too: the move empties the
 ring, a request taken before it leaves ``HEAD`` alone, and ``skip_req_ready``
 comes after a random wait. Every lookup answer, queue level and counter is
 compared, and ``flush_done`` is checked in every cycle.
@@ -559,15 +561,15 @@ The fetch times were measured with ``make test TESTS_ONLY="pred_fetch_time*"``:
    * - ``pred_fetch_time``
      - 26
      - 256
-     - 1,980
+     - 1,962
    * - ``pred_fetch_time_l1l5``
      - 38
      - 256
-     - 2,796
+     - 2,803
    * - ``pred_fetch_time_slow_l1l5``
      - 38
      - 1,024
-     - 10,541
+     - 10,550
 
 The reader model adds no ring table accesses, so these times leave out what the
 bus spends per request beyond the latency.

@@ -3,11 +3,12 @@
 // We pick enabled targets with room in their queue round-robin and ask the DMA
 // reader for as many entries as fit. Up to four requests, each for a different
 // target, are in flight at once. The reader answers them in order, so they wait
-// in a short list and the oldest one takes the beats and the done. Entries are
-// written behind the queue's entries as they arrive and join the queue only when
-// the request ends without an error. A request is dropped when its target is
-// disabled or flushed, or on a time break, and a target whose ring came back
-// short rests until the retry tick or a write of the ring's TAIL.
+// in a short list, and beats and dones go to the oldest request still waiting
+// for them. Entries are written behind the queue's entries as they arrive and
+// join the queue only when the request ends without an error. A request is
+// dropped when its target is disabled or flushed, or on a time break, and a
+// target whose ring came back short rests until the retry tick or a write of
+// the ring's TAIL.
 `include "cpg_defs.vh"
 `include "cpg_pred_defs.vh"
 
@@ -227,20 +228,23 @@ module cpg_pred_fetch #(
   wire head_live = !list_dropped_reg[list_head_reg] && !list_killed[list_head_reg];
   wire head_rests = short_fetch && !list_woken_reg[list_head_reg] && !list_wake[list_head_reg];
 
-  // The reader ends a request with its done after the last beat, or with it.
-  // A beat in the cycle of a done without the last mark is therefore the first
-  // beat of the next request.
+  // Beats follow the requests in order, and a request's last beat carries the
+  // mark, so the beats move on to the next request at the mark and may do so
+  // before the done. A request that reads nothing has no beats, and its done
+  // moves them on instead, so its done must come before the next request's
+  // first beat, or with it.
   reg odd_beat_reg;
   reg [QL-1:0] pairs_reg;
+  reg [LL-1:0] beat_entry_reg;
   reg [`CPG_AXI_DATA_W-1:0] first_beat_reg;
   reg retire_reg;
 
-  wire beat_next = rd_done_valid && !rd_data_last;
-  wire [LL-1:0] beat_entry = beat_next ? list_next : list_head_reg;
-  wire beat_second = beat_next ? 1'b0 : odd_beat_reg;
-  wire [QL-1:0] beat_pairs = beat_next ? {QL{1'b0}} : pairs_reg;
+  wire beat_fresh = !odd_beat_reg && (pairs_reg == {QL{1'b0}});
+  wire empty_done = rd_done_valid && (beat_entry_reg == list_head_reg) && beat_fresh &&
+      !(rd_data_valid && rd_data_last);
+  wire [LL-1:0] beat_entry = empty_done ? list_next : beat_entry_reg;
   wire [TW-1:0] beat_target = list_target_reg[beat_entry*TW+:TW];
-  wire [QL-1:0] beat_slot = list_slot_reg[beat_entry*QL+:QL] + beat_pairs;
+  wire [QL-1:0] beat_slot = list_slot_reg[beat_entry*QL+:QL] + pairs_reg;
 
   // retry tick, wakes and flushes
   reg [`CPG_PRED_RETRY_LOG2-1:0] retry_reg;
@@ -273,6 +277,7 @@ module cpg_pred_fetch #(
       list_head_reg     <= {LL{1'b0}};
       list_count_reg    <= {LCW{1'b0}};
       odd_beat_reg      <= 1'b0;
+      beat_entry_reg    <= {LL{1'b0}};
       pairs_reg         <= {QL{1'b0}};
       ram_wr_en         <= 1'b0;
       retire_reg        <= 1'b0;
@@ -323,16 +328,20 @@ module cpg_pred_fetch #(
       list_count_reg <= list_count_reg + {{LL{1'b0}}, issue_taken} - {{LL{1'b0}}, rd_done_valid};
 
       // beats, two to a segment
-      if (rd_done_valid) begin
-        odd_beat_reg <= beat_next && rd_data_valid;
-        pairs_reg    <= {QL{1'b0}};
+      if (rd_data_valid && rd_data_last) begin
+        beat_entry_reg <= beat_entry + 1'b1;
+        odd_beat_reg   <= 1'b0;
+        pairs_reg      <= {QL{1'b0}};
       end else if (rd_data_valid) begin
-        odd_beat_reg <= !beat_second;
-        if (beat_second) begin
-          pairs_reg <= beat_pairs + 1'b1;
+        beat_entry_reg <= beat_entry;
+        odd_beat_reg   <= !odd_beat_reg;
+        if (odd_beat_reg) begin
+          pairs_reg <= pairs_reg + 1'b1;
         end
+      end else if (empty_done) begin
+        beat_entry_reg <= list_next;
       end
-      ram_wr_en <= rd_data_valid && beat_second;
+      ram_wr_en <= rd_data_valid && odd_beat_reg;
 
       // done, and the commit a cycle later
       if (rd_done_valid) begin
@@ -348,7 +357,7 @@ module cpg_pred_fetch #(
   // beat pairing
   always @(posedge clk) begin
     if (rd_data_valid) begin
-      if (!beat_second) begin
+      if (!odd_beat_reg) begin
         first_beat_reg <= rd_data;
       end
       ram_wr_addr <= {beat_target, beat_slot};

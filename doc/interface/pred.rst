@@ -69,13 +69,16 @@ request has been taken and fewer than four are in flight, so the unit can ask
 for a new request every three cycles. Each request asks for as many entries as
 the queue has room for (``rd_req_count`` is 1 to 4) from ring ``t``.
 
-The reader answers the requests in the order it took them. Every request ends
-with its done, after its last beat or in the same cycle, and the beats of the
-next request may start in the cycle of that done. So a beat in the cycle of a
-done is the request's own last beat if it carries ``rd_data_last``, and the
-next request's first beat otherwise. The entries are written behind the
-queue's entries as they arrive, and they join the queue only when the request's
-done comes without an error, one cycle after the done.
+The reader answers the requests in the order it took them, the beats in one
+stream and the dones in another. A request's beats end with ``rd_data_last``,
+so the unit moves on to the next request at that mark, and the next request's
+beats may come before the done of the one before. A request that reads no entry
+has no beats, and the unit moves on at its done instead. The reader must
+therefore send such a done no later than the first beat of any later request
+of the unit. The entries are written behind the queue's entries as they
+arrive, and they join the queue only when the request's done comes without an
+error, one cycle after the done. A request's done comes after its last beat or
+with it.
 
 A request that comes back with fewer entries than asked for, or with an error,
 puts the target to rest. A resting target wakes in any of three ways:

@@ -56,7 +56,8 @@ module cpg_pred_chk #(
   else $error("pred raised an interrupt");
 
   // DMA read client: held requests, up to four in flight for different
-  // targets, answered in order with the beats before the done
+  // targets, beats and dones in request order. Beats move on to the next
+  // request at the last mark, or at the done of a request that read nothing.
   localparam LIST = `CPG_PRED_INFLIGHT;
 
   logic       rd_was_waiting;
@@ -64,14 +65,31 @@ module cpg_pred_chk #(
   logic [4:0] rd_last_count;
   logic [7:0] open_ring      [LIST];
   logic [4:0] open_count     [LIST];
+  int         open_beats     [LIST];
   int         open_head;
   int         open_size;
-  int         rd_beats;
+  int         beat_at;
+  int         beat_entry;
+  int         beat_offset;
+  int         done_beats;
+  bit         empty_done;
   bit         ring_open;
   bit         too_many;
 
-  // beats of the oldest request; a beat with a done is the request's last beat
-  // if it carries the mark, and otherwise the next request's first
+  always @(*) begin
+    empty_done = rd_done_valid && beat_at == open_head && open_beats[open_head] == 0 &&
+        !(rd_data_valid && rd_data_last);
+    beat_entry = empty_done ? (open_head + 1) % LIST : beat_at;
+    beat_offset = (beat_entry - open_head + LIST) % LIST;
+    done_beats = open_beats[open_head] +
+        int'(rd_data_valid && rd_data_last && beat_entry == open_head);
+    ring_open = 1'b0;
+    for (int n = 0; n < LIST; n++) begin
+      if (n < open_size && open_ring[(open_head+n)%LIST] == rd_req_ring) ring_open = 1'b1;
+    end
+    too_many = open_size >= LIST;
+  end
+
   always @(posedge clk) begin
     rd_was_waiting <= rst_n && rd_req_valid && !rd_req_ready;
     rd_last_ring   <= rd_req_ring;
@@ -79,28 +97,22 @@ module cpg_pred_chk #(
     if (!rst_n) begin
       open_head <= 0;
       open_size <= 0;
-      rd_beats  <= 0;
+      beat_at   <= 0;
     end else begin
       if (rd_req_valid && rd_req_ready) begin
         open_ring[(open_head+open_size)%LIST]  <= rd_req_ring;
         open_count[(open_head+open_size)%LIST] <= rd_req_count;
+        open_beats[(open_head+open_size)%LIST] <= 0;
       end
       open_size <= open_size + int'(rd_req_valid && rd_req_ready) - int'(rd_done_valid);
-      if (rd_done_valid) begin
-        open_head <= (open_head + 1) % LIST;
-        rd_beats  <= int'(rd_data_valid && !rd_data_last);
-      end else if (rd_data_valid) begin
-        rd_beats <= rd_beats + 1;
+      if (rd_done_valid) open_head <= (open_head + 1) % LIST;
+      if (rd_data_valid) begin
+        open_beats[beat_entry] <= open_beats[beat_entry] + 1;
+        beat_at <= rd_data_last ? (beat_entry + 1) % LIST : beat_entry;
+      end else if (empty_done) begin
+        beat_at <= beat_entry;
       end
     end
-  end
-
-  always @(*) begin
-    ring_open = 1'b0;
-    for (int n = 0; n < LIST; n++) begin
-      if (n < open_size && open_ring[(open_head+n)%LIST] == rd_req_ring) ring_open = 1'b1;
-    end
-    too_many = open_size >= LIST;
   end
 
   read_request_held :
@@ -126,25 +138,23 @@ module cpg_pred_chk #(
   else $error("DMA read done outside a request");
 
   read_data_in_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_data_valid |-> open_size > int'(rd_done_valid && !rd_data_last))
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> beat_offset < open_size)
   else $error("DMA read beat outside a request");
 
   read_done_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_done_valid |-> rd_done_count <= open_count[open_head] &&
-          rd_beats + int'(rd_data_valid && rd_data_last) == 2 * rd_done_count)
+      rd_done_valid |-> rd_done_count <= open_count[open_head] && done_beats == 2 * rd_done_count)
   else
     $error(
         "DMA read done with %0d entries, %0d beats, %0d asked",
         rd_done_count,
-        rd_beats,
+        done_beats,
         open_count[open_head]
     );
 
   read_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_data_valid && rd_data_last |-> rd_beats % 2 == 1)
+      rd_data_valid && rd_data_last |-> open_beats[beat_entry] % 2 == 1)
   else $error("last beat in the middle of an entry");
 
   // flushes: one at a time, the ring move only when no request of the target

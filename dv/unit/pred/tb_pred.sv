@@ -148,101 +148,99 @@ module tb_pred #(
   int     posted;
 
   // Reader model. A request waits a few cycles for ready, or as long as its
-  // target is stalled, and then joins the requests in flight. The oldest one
-  // answers once its latency has passed with its beats and then its done, and
-  // the next one may send its first beat in the cycle of that done.
+  // target is stalled, and then joins the requests in flight. Once its latency
+  // has passed it sends its beats, in request order but possibly before the
+  // done of an earlier request, and its done 1 to 4 cycles after its last beat
+  // and after every earlier done. An open request that reads nothing holds
+  // back the beats of later ones until its done, which may come with the next
+  // beat.
   localparam LIST = 8;
-  typedef enum {
-    READ_WAIT,
-    READ_BEATS,
-    READ_DONE
-  } read_phase_t;
 
-  bit                 accept_busy;
-  int                 accept_target;
-  int                 accept_count;
-  int                 accept_wait;
-  bit                 accept_dropped;
-  int                 stall_target;
-  int                 last_wait_cycle;
+  bit          accept_busy;
+  int          accept_target;
+  int          accept_count;
+  int          accept_wait;
+  bit          accept_dropped;
+  int          stall_target;
+  int          last_wait_cycle;
 
-  int                 read_head;
-  int                 read_open;
-  int                 read_target          [LIST];
-  int                 read_count           [LIST];
-  bit                 read_error           [LIST];
-  bit                 read_dropped         [LIST];
-  bit                 read_moved           [LIST];
-  int                 read_due             [LIST];
-  int                 read_beat            [LIST];
-  int                 read_wait            [LIST];
-  read_phase_t        read_phase           [LIST];
-  seg_t               read_entries         [LIST] [DEPTH];
-  int                 max_open;
-  bit                 in_reset;
-  int                 beats_at_done;
-  int                 dones_with_last;
+  int          read_head;
+  int          read_open;
+  int          read_target          [LIST];
+  int          read_count           [LIST];
+  bit          read_error           [LIST];
+  bit          read_dropped         [LIST];
+  bit          read_moved           [LIST];
+  int          read_due             [LIST];
+  int          read_beat            [LIST];
+  int          read_done_at         [LIST];
+  seg_t        read_entries         [LIST] [DEPTH];
+  int          max_open;
+  bit          in_reset;
+  int          beats_early;
+  int          beats_at_empty_done;
+  int          dones_with_last;
 
   // a request whose done is in the next cycle, then its commit
-  bit                 ending_due;
-  int                 ending_target;
-  bit                 ending_dropped;
-  seg_t               ending_entries       [   $];
-  bit                 commit_due;
-  int                 commit_target;
-  bit                 commit_dropped;
-  seg_t               commit_entries       [   $];
+  bit          ending_due;
+  int          ending_target;
+  bit          ending_dropped;
+  seg_t        ending_entries       [   $];
+  bit          commit_due;
+  int          commit_target;
+  bit          commit_dropped;
+  seg_t        commit_entries       [   $];
 
   // flushes and ring moves
-  bit                 trim_due;
-  int                 trim_target;
-  logic        [31:0] trim_block;
-  bit                 flush_pending;
-  int                 flush_pending_target;
-  int                 flush_start_cycle;
-  bit                 flush_open;
-  bit                 done_expected;
-  bit                 skip_stall;
-  int                 flushes;
-  int                 flushes_broken;
-  int                 moves;
-  int                 trimmed;
-  int                 moved_requests;
+  bit          trim_due;
+  int          trim_target;
+  logic [31:0] trim_block;
+  bit          flush_pending;
+  int          flush_pending_target;
+  int          flush_start_cycle;
+  bit          flush_open;
+  bit          done_expected;
+  bit          skip_stall;
+  int          flushes;
+  int          flushes_broken;
+  int          moves;
+  int          trimmed;
+  int          moved_requests;
 
   // counts the registers must match
-  int                 fetches;
-  int                 entries_taken;
-  int                 fetch_errors;
-  int                 dropped_requests;
-  int                 pops_together;
-  int                 pop_meets_commit;
-  int                 double_pops;
-  int                 lookups_checked;
-  int                 lookups_present;
+  int          fetches;
+  int          entries_taken;
+  int          fetch_errors;
+  int          dropped_requests;
+  int          pops_together;
+  int          pop_meets_commit;
+  int          double_pops;
+  int          lookups_checked;
+  int          lookups_present;
 
   // first commit of each target, for the fetch time
-  bit                 measure_on;
-  int                 first_commit         [  NT];
+  bit          measure_on;
+  int          first_commit         [  NT];
 
   // clients: client c owns targets t with t % 7 == c
-  bit                 clients_on;
-  bit                 break_now;
-  bit                 posting_on;
-  bit                 enable_want          [  NT];
-  int                 enable_hold          [  NT];
-  logic        [ 5:0] client_target        [  NC];
-  bit                 expect_present       [  NC] [    $];
-  seg_t               expect_data          [  NC] [    $];
-  int                 expect_target        [  NC] [    $];
-  bit                 pop_next             [  NC];
-  int                 pop_which            [  NC];
-  int                 lookup_requests      [   $];
-  int                 pop_requests         [   $];
-  int                 wake_requests        [   $];
-  bit                 flush_req;
-  int                 flush_req_target;
-  logic        [31:0] flush_req_block;
-  bit                 flush_req_break;
+  bit          clients_on;
+  bit          break_now;
+  bit          posting_on;
+  bit          enable_want          [  NT];
+  int          enable_hold          [  NT];
+  logic [ 5:0] client_target        [  NC];
+  bit          expect_present       [  NC] [    $];
+  seg_t        expect_data          [  NC] [    $];
+  int          expect_target        [  NC] [    $];
+  bit          pop_next             [  NC];
+  int          pop_which            [  NC];
+  int          lookup_requests      [   $];
+  int          pop_requests         [   $];
+  int          wake_requests        [   $];
+  bit          flush_req;
+  int          flush_req_target;
+  logic [31:0] flush_req_block;
+  bit          flush_req_break;
 
   function automatic bit is_l5(int t);
     return L5_EN && t >= 24 && t < NUM_CH;
@@ -535,14 +533,14 @@ module tb_pred #(
     rd_data_valid <= 1'b1;
     rd_data       <= (read_beat[i] % 2 == 0) ? entry[127:0] : entry[255:128];
     rd_data_last  <= (read_beat[i] == 2 * read_count[i] - 1);
+    if (i != read_head) beats_early++;
     read_beat[i]++;
     if (read_beat[i] == 2 * read_count[i]) begin
-      read_phase[i] = READ_DONE;
-      read_wait[i]  = $urandom_range(1, 4);
       // the done may also come with the last beat
       if ($urandom_range(0, 99) < done_with_last_pct) begin
-        send_done(i);
-        dones_with_last++;
+        read_done_at[i] = cycles;
+      end else begin
+        read_done_at[i] = cycles + $urandom_range(1, 4);
       end
     end
   endtask
@@ -625,8 +623,8 @@ module tb_pred #(
         for (int n = 0; n < read_count[i]; n++) read_entries[i][n] = ring[accept_target][n];
       end
       read_due[i]   = cycles + ((read_latency > 0) ? read_latency : $urandom_range(1, 20));
-      read_beat[i]  = 0;
-      read_phase[i] = READ_WAIT;
+      read_beat[i]    = 0;
+      read_done_at[i] = (read_count[i] == 0) ? read_due[i] + $urandom_range(1, 4) : -1;
       read_open++;
       if (read_open > max_open) max_open = read_open;
       accept_busy = 0;
@@ -641,41 +639,36 @@ module tb_pred #(
       end
     end
 
-    // answers of the oldest request
-    if (read_open > 0) begin
-      int i;
-      i = read_head;
-      case (read_phase[i])
-        READ_WAIT: begin
-          if (cycles >= read_due[i]) begin
-            read_phase[i] = (read_count[i] > 0) ? READ_BEATS : READ_DONE;
-            read_wait[i]  = $urandom_range(1, 4);
+    // answers: a due done first, then a beat, then a done that came due with
+    // that beat
+    begin
+      bit done_sent;
+      bit empty_before;
+      done_sent = 0;
+      empty_before = 0;
+      if (read_open > 0 && read_done_at[read_head] >= 0 &&
+          read_beat[read_head] == 2 * read_count[read_head] && cycles >= read_done_at[read_head]) begin
+        empty_before = (read_count[read_head] == 0);
+        send_done(read_head);
+        done_sent = 1;
+      end
+      for (int n = 0; n < read_open; n++) begin
+        int i;
+        i = (read_head + n) % LIST;
+        if (read_count[i] == 0) break;
+        if (read_beat[i] < 2 * read_count[i]) begin
+          if (cycles >= read_due[i] && $urandom_range(0, 3) != 0) begin
+            send_beat(i);
+            if (empty_before) beats_at_empty_done++;
           end
+          break;
         end
-        READ_BEATS: begin
-          if ($urandom_range(0, 3) != 0) send_beat(i);
-        end
-        default: begin
-          if (read_wait[i] > 1) begin
-            read_wait[i]--;
-          end else begin
-            send_done(i);
-            // the first beat of the next request may come with the done
-            if (read_open > 0) begin
-              int j;
-              j = read_head;
-              if (read_phase[j] == READ_WAIT && cycles >= read_due[j] && read_count[j] > 0 &&
-                  $urandom_range(
-                      0, 1
-                  ) == 0) begin
-                read_phase[j] = READ_BEATS;
-                send_beat(j);
-                beats_at_done++;
-              end
-            end
-          end
-        end
-      endcase
+      end
+      if (!done_sent && read_open > 0 && read_done_at[read_head] == cycles &&
+          read_beat[read_head] == 2 * read_count[read_head] && read_count[read_head] > 0) begin
+        send_done(read_head);
+        dones_with_last++;
+      end
     end
 
     // software restarts a stopped ring after a while
@@ -951,10 +944,12 @@ module tb_pred #(
         pops_together, pop_meets_commit, double_pops);
     $display("         %0d flushes (%0d cut short), %0d segments trimmed, %0d moved requests",
              flushes, flushes_broken, trimmed, moved_requests);
-    $display(
-        "         at most %0d requests in flight, %0d beats with a done, %0d last beats with it",
-        max_open, beats_at_done, dones_with_last);
+    $display("         at most %0d requests in flight, %0d beats before an earlier done", max_open,
+             beats_early);
+    $display("         %0d beats with an empty done, %0d last beats with their done",
+             beats_at_empty_done, dones_with_last);
     if (done_with_last_pct > 0 && dones_with_last == 0) fail("no done with its last beat");
+    if (beats_early == 0) fail("no beat before an earlier done");
     if (lookups_present < 200 || entries_taken < 100) fail("too little traffic");
     if (pops_together == 0 || pop_meets_commit == 0) fail("pop cases not reached");
     if (error_pct > 0 && fetch_errors == 0) fail("no error injected");
@@ -1440,7 +1435,8 @@ module tb_pred #(
     stall_target = -1;
     last_wait_cycle = 0;
     max_open = 0;
-    beats_at_done = 0;
+    beats_early = 0;
+    beats_at_empty_done = 0;
     dones_with_last = 0;
     skip_stall = 0;
     flushes = 0;
