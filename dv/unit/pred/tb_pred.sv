@@ -1404,7 +1404,7 @@ module tb_pred #(
 
     // the queue is lost with the reset, and a new flush runs as usual
     ring[t].push_back(new_segment(t));
-    ring[t].push_back(new_segment(t));
+    ring[t].push_back(segment_at(t, switch_index(t, ring[t][0]) + 64'd4096));
     wake_requests.push_back(t);
     wait_level(t, 2, 2000);
     quiet();
