@@ -40,10 +40,10 @@ module cpg_pred_flush #(
 
     // queue trim and fetch hold
     output reg                             trim_valid,
-    output reg [        `CPG_TARGET_W-1:0] trim_target,
+    output     [        `CPG_TARGET_W-1:0] trim_target,
     output     [`CPG_PRED_QUEUE_DEPTH-1:0] trim_after,
     output reg                             hold,
-    output reg [        `CPG_TARGET_W-1:0] hold_target
+    output     [        `CPG_TARGET_W-1:0] hold_target
 );
 
   localparam TW = `CPG_TARGET_W;
@@ -71,6 +71,7 @@ module cpg_pred_flush #(
   // Only the block number within a wrap of 2^32 blocks is kept, and a segment
   // is at or after the flush block when the difference is below 2^31
   reg [BW-1:0] block_reg;
+  reg [TW-1:0] target_reg;
 
   genvar s;
   generate
@@ -99,15 +100,14 @@ module cpg_pred_flush #(
 
   // flush state
   wire move_taken = skip_req_valid && skip_req_ready;
-  wire request_waits = request_valid && (request_target == hold_target);
+  wire request_waits = request_valid && (request_target == target_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       trim_valid     <= 1'b0;
-      trim_target    <= {TW{1'b0}};
+      target_reg     <= {TW{1'b0}};
       block_reg      <= {BW{1'b0}};
       hold           <= 1'b0;
-      hold_target    <= {TW{1'b0}};
       skip_req_valid <= 1'b0;
       flush_done     <= 1'b0;
     end else begin
@@ -115,10 +115,9 @@ module cpg_pred_flush #(
       flush_done <= (hold && (move_taken || time_break)) || (flush_valid && time_break);
 
       if (flush_valid) begin
-        trim_target <= flush_target;
-        block_reg   <= flush_block;
-        hold_target <= flush_target;
-        hold        <= !time_break;
+        target_reg <= flush_target;
+        block_reg  <= flush_block;
+        hold       <= !time_break;
       end else if (move_taken || time_break) begin
         hold <= 1'b0;
       end
@@ -133,6 +132,8 @@ module cpg_pred_flush #(
     end
   end
 
-  assign skip_req_ring = `CPG_RING_PRED_BASE + {{(`CPG_RING_W - TW) {1'b0}}, hold_target};
+  assign trim_target   = target_reg;
+  assign hold_target   = target_reg;
+  assign skip_req_ring = `CPG_RING_PRED_BASE + {{(`CPG_RING_W - TW) {1'b0}}, target_reg};
 
 endmodule
