@@ -136,14 +136,15 @@ order:
 
 A segment switches at or after the block when ``((s >> 10) - b) mod 2^32 <
 2^31`` for its switch tracking index ``s``, which is ``START >> 1`` on L1 and
-``START`` on L5. This is the specification's ``(s - 1024 b) mod 2^64 < 2^63``
-for every ``s`` below 2^42 and goes on to hold after ``BLOCK_L1`` and
-``BLOCK_L5`` wrap, as the block number is their 32 bits. We take the band from
-the target number: targets 24 to 35 of the L1/L5 build are L5 channels, and
-every other target is read as L1, as a search slot is never flushed. The unit
-keeps the switch block of every queued segment in four RAMs of ``NT`` words, one
-per queue slot, written as the segment's first beat pair arrives, so all four
-are read in the cycle of the pulse.
+``START`` on L5. This agrees with the rule ``(s - 1024 b) mod 2^64 < 2^63`` of
+Vector-tracking aiding, "Flush", whenever ``s`` is below 2^42 and the switch
+lies within 2^31 blocks of ``b``, and unlike that rule it still holds once the
+32-bit ``BLOCK_L1`` and ``BLOCK_L5`` have wrapped. We take the band from the
+target number: targets 24 to 35 of the L1/L5 build are L5 channels, and every
+other target is read as L1, as a search slot is never flushed. The unit keeps
+the switch block of every queued segment in four RAMs of one word per target,
+one RAM per queue slot, written as each segment arrives, so all four are read
+in the cycle of the pulse.
 
 A ``time_break`` in the cycle of the pulse or later, up to the cycle in which
 the move is taken, ends the flush. ``flush_done`` pulses in the next cycle,
