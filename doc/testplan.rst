@@ -596,6 +596,10 @@ compared, and ``flush_done`` is checked in every cycle.
      - A time break in the cycle of the flush, while the move waits for the
        bus and while a request waits for ready: ``flush_done`` in the next
        cycle, no move, and the target fetches again.
+   * - ``pred_flush_pick``, ``pred_flush_pick_l1l5``
+     - A flush 0 to 15 cycles after a pop made a full queue a candidate
+       again, so that some flushes come just after the target was picked. No
+       request of the target may start before its ring move.
    * - ``pred_tail_wake``, ``pred_tail_wake_l1l5``
      - 16 resting targets, each written and woken at a random point of the
        retry period, half of them with a request in flight that comes back
@@ -642,8 +646,9 @@ bus spends per request beyond the latency.
 The bound checker asserts that at most four requests are in flight, each for a
 ring with no other request in flight, that the beats and the done of each
 request match its count, that ``skip_req_valid`` is raised only for the
-pending flush and never while a request of its ring waits for ready, that it
-is held until taken unless a time break ends the flush, and that every flush
+pending flush and never while a request of its ring waits for ready, that no
+new request of the flushed ring starts before the move, that the move is held
+until taken unless a time break ends the flush, and that every flush
 gets exactly one ``flush_done``, in the cycle after its move is taken or after
 the time break.
 

@@ -201,6 +201,12 @@ module cpg_pred_chk #(
       skip_req_valid |-> !(rd_req_valid && rd_req_ring == skip_req_ring))
   else $error("ring move of ring %0d while a request of it waits", skip_req_ring);
 
+  no_fetch_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_was_waiting && flush_pending |->
+          rd_req_ring != {2'b00, flush_pending_target})
+  else $error("new read request of ring %0d while its flush holds it", rd_req_ring);
+
   skip_held :
   assert property (@(posedge clk) disable iff (!rst_n) skip_was_waiting && !$past(
       time_break

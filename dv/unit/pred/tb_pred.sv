@@ -600,6 +600,10 @@ module tb_pred #(
                ));
         end
         if (read_open >= `CPG_PRED_INFLIGHT) fail("request beyond four in flight");
+        if (flush_pending && accept_target == flush_pending_target &&
+            cycles > flush_start_cycle) begin
+          fail($sformatf("request of target %0d while its flush holds it", accept_target));
+        end
         for (int n = 0; n < read_open; n++) begin
           if (read_target[(read_head+n)%LIST] == accept_target) begin
             fail($sformatf("second request for target %0d in flight", accept_target));
@@ -1203,6 +1207,41 @@ module tb_pred #(
     check_counters();
   endtask
 
+  // A flush of a target that is about to be picked: a queue of four with more
+  // segments in its ring loses one to a pop, and the flush follows the pop
+  // after 0 to 15 cycles, so some flush comes just after the pick.
+  task automatic test_flush_pick();
+    int targets[$];
+    flush_targets(targets);
+    enable_all(1);
+    repeat (1200) @(posedge clk);
+    quiet();
+    foreach (targets[i]) begin
+      int t;
+      t = targets[i];
+      for (int d = 0; d < 16; d++) begin
+        logic [63:0] first;
+        empty_target(t);
+        ring[t].delete();
+        first = switch_index(t, new_segment(t));
+        for (int k = 0; k < 8; k++) ring[t].push_back(segment_at(t, first + 64'(4096 * k)));
+        wake_requests.push_back(t);
+        wait_level(t, DEPTH, 2000);
+        quiet_target(t);
+        pop_requests.push_back(t);
+        while (pop_requests.size() > 0) @(posedge clk);
+        repeat (d) @(posedge clk);
+        send_flush(t, 32'((first + 64'(4096 * 12)) >> 10));
+        wait_flush_done();
+        quiet_target(t);
+        if (ring[t].size() != 0) fail("ring not moved");
+        check_level(t);
+      end
+    end
+    $display("flush at a pick: %0d flushes, %0d moved requests", flushes, moved_requests);
+    check_counters();
+  endtask
+
   // A time break cuts a flush short at once
   task automatic test_flush_break();
     int targets[$];
@@ -1491,6 +1530,7 @@ module tb_pred #(
       "aiding_flush":    test_aiding_flush();
       "flush_in_flight": test_flush_in_flight();
       "flush_break":     test_flush_break();
+      "flush_pick":      test_flush_pick();
       "tail_wake":       test_tail_wake();
       "fetch_time":      test_fetch_time();
       "reset_flush":     test_reset_flush();

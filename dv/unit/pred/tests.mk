@@ -37,3 +37,5 @@ $(eval $(call pred_test,pred_reset_flush_l1l5,tb_pred_l1l5,+test=reset_flush,23,
 $(eval $(call pred_test,pred_aiding_traffic,tb_pred,+test=traffic +flush_per_mille=2 +wake_pct=20 +read_latency=40 +done_with_last_pct=10,24,))
 $(eval $(call pred_test,pred_aiding_traffic_l1l5,tb_pred_l1l5,+test=traffic +flush_per_mille=2 +wake_pct=20 +error_pct=5 +toggle_per_mille=1 +break_per_mille=1,25,))
 $(eval $(call pred_test,pred_fetch_time_slow_l1l5,tb_pred_l1l5,+test=fetch_time +read_latency=1024,26,))
+$(eval $(call pred_test,pred_flush_pick,tb_pred,+test=flush_pick,27,))
+$(eval $(call pred_test,pred_flush_pick_l1l5,tb_pred_l1l5,+test=flush_pick,28,))
