@@ -1112,6 +1112,7 @@ module tb_top;
   `include "tb_top_reset_tests.svh"
   `include "tb_top_assist_tests.svh"
   `include "tb_top_acq_tests.svh"
+  `include "tb_top_aiding_tests.svh"
 
   // ---------------------------------------------------------------------
   // Dispatch
@@ -1148,6 +1149,8 @@ module tb_top;
       "stats": test_stats();
       "stats_track": test_stats_track();
       "fe_reset_burst": test_fe_reset_burst();
+      "aiding_records", "aiding_switch", "aiding_restart", "aiding_weak":
+        test_aiding(test_name.substr(7, test_name.len() - 1));
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);

@@ -490,6 +490,64 @@ top_reset_x_l1l5_FILES := dv/tb/files_reset_x_l1l5.f
 top_reset_x_l1l5_TOP := tb_reset_x
 top_reset_x_l1l5_SEED := 82
 
+# Vector-tracking aiding: discriminator records, AIDING and FLUSH, START behind a
+# pending word, and a channel held externally through mismatch and LOST
+
+TESTS += top_aiding_records_l1
+top_aiding_records_l1_FILES := dv/tb/files_l1.f
+top_aiding_records_l1_TOP := tb_top
+top_aiding_records_l1_ARGS := +test=aiding_records +reset_sync_edges=2 +max_cycles=4000000
+top_aiding_records_l1_SEED := 141
+top_aiding_records_l1_TIMEOUT := 1200
+
+TESTS += top_aiding_records_l1l5
+top_aiding_records_l1l5_FILES := dv/tb/files_l1l5.f
+top_aiding_records_l1l5_TOP := tb_top
+top_aiding_records_l1l5_ARGS := +test=aiding_records +reset_sync_edges=2 +max_cycles=4000000
+top_aiding_records_l1l5_SEED := 142
+top_aiding_records_l1l5_TIMEOUT := 1200
+
+TESTS += top_aiding_switch_l1
+top_aiding_switch_l1_FILES := dv/tb/files_l1.f
+top_aiding_switch_l1_TOP := tb_top
+top_aiding_switch_l1_ARGS := +test=aiding_switch +reset_sync_edges=2 +max_cycles=6000000
+top_aiding_switch_l1_SEED := 143
+top_aiding_switch_l1_TIMEOUT := 1200
+
+TESTS += top_aiding_switch_l1l5
+top_aiding_switch_l1l5_FILES := dv/tb/files_l1l5.f
+top_aiding_switch_l1l5_TOP := tb_top
+top_aiding_switch_l1l5_ARGS := +test=aiding_switch +reset_sync_edges=2 +max_cycles=6000000
+top_aiding_switch_l1l5_SEED := 144
+top_aiding_switch_l1l5_TIMEOUT := 1200
+
+TESTS += top_aiding_restart_l1
+top_aiding_restart_l1_FILES := dv/tb/files_l1.f
+top_aiding_restart_l1_TOP := tb_top
+top_aiding_restart_l1_ARGS := +test=aiding_restart +reset_sync_edges=2 +max_cycles=5000000
+top_aiding_restart_l1_SEED := 145
+top_aiding_restart_l1_TIMEOUT := 1200
+
+TESTS += top_aiding_restart_l1l5
+top_aiding_restart_l1l5_FILES := dv/tb/files_l1l5.f
+top_aiding_restart_l1l5_TOP := tb_top
+top_aiding_restart_l1l5_ARGS := +test=aiding_restart +reset_sync_edges=2 +max_cycles=5000000
+top_aiding_restart_l1l5_SEED := 146
+top_aiding_restart_l1l5_TIMEOUT := 1200
+
+TESTS += top_aiding_weak_l1
+top_aiding_weak_l1_FILES := dv/tb/files_l1.f
+top_aiding_weak_l1_TOP := tb_top
+top_aiding_weak_l1_ARGS := +test=aiding_weak +reset_sync_edges=2 +max_cycles=5000000
+top_aiding_weak_l1_SEED := 147
+top_aiding_weak_l1_TIMEOUT := 1200
+
+TESTS += top_aiding_weak_l1l5
+top_aiding_weak_l1l5_FILES := dv/tb/files_l1l5.f
+top_aiding_weak_l1l5_TOP := tb_top
+top_aiding_weak_l1l5_ARGS := +test=aiding_weak +reset_sync_edges=2 +max_cycles=5000000
+top_aiding_weak_l1l5_SEED := 148
+top_aiding_weak_l1l5_TIMEOUT := 1200
 # A handover 4 s after its search takes 1.45 billion core cycles, hours of
 # simulation, so it runs through its own target, make test-handover-4s.
 # HANDOVER_LONG_MS runs a shorter gap through the same target.

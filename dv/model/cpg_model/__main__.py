@@ -74,6 +74,18 @@ def main(argv=None):
     time_check = commands.add_parser("time-check", help="compare PPS and event tags of a run log with the model")
     time_check.add_argument("--log", required=True, help="the testbench's time log")
 
+    aiding_start = commands.add_parser("aiding-start", help="write the START and timed scripts of an aiding test")
+    aiding_start.add_argument("--dir", required=True, help="folder holding scenario.json")
+    aiding_start.add_argument("--block", type=int, required=True, help="L1 start block")
+
+    aiding_check = commands.add_parser("aiding-check", help="compare discriminator records and registers")
+    aiding_check.add_argument("--dir", required=True)
+    aiding_check.add_argument("--block", type=int, required=True, help="L1 start block")
+    aiding_check.add_argument("--disc", required=True, help="ring 132 entries, one a line")
+    aiding_check.add_argument("--meas", required=True, help="measurement records, one a line")
+    aiding_check.add_argument("--regs", required=True, help="registers read during the run, tag and value")
+    aiding_check.add_argument("--first-epoch", type=int, default=0)
+
     stats_band = commands.add_parser("stats-band", help="write band files for the statistics tests")
     stats_band.add_argument("--build", choices=("l1", "l1l5"), required=True)
     stats_band.add_argument("--out", required=True)
@@ -124,6 +136,13 @@ def main(argv=None):
     if arguments.command == "time-check":
         from .timebase import check_log
         return check_log(arguments.log)
+    if arguments.command == "aiding-start":
+        from .topaiding import write_scripts
+        return write_scripts(arguments.dir, arguments.block)
+    if arguments.command == "aiding-check":
+        from .topaiding import check as check_aiding
+        return check_aiding(arguments.dir, arguments.block, arguments.disc, arguments.meas, arguments.regs,
+                            arguments.first_epoch)
     if arguments.command == "stats-band":
         from .stats import write_band_files
         return write_band_files(arguments.build, arguments.out, arguments.counts, arguments.seed,

@@ -12,6 +12,8 @@ LOG_TABLE = (0, 17, 34, 51, 67, 84, 100, 115, 131, 146, 161, 176, 191, 206, 220,
              622, 632, 642, 652, 661, 671, 680, 690, 699, 708, 717, 726, 735, 744, 753, 762)
 
 MODE_OFF, MODE_FLL, MODE_FLL_PLL, MODE_PLL = 0, 1, 2, 3
+CARRIER_SCALAR, CARRIER_AIDED, CARRIER_EXTERNAL = 0, 1, 2
+AID_CODE, AID_RECORD = 1, 8
 TAP_EARLY, TAP_PROMPT, TAP_LATE, TAP_NOISE = 1, 2, 3, 5
 SUM_W = 41
 HALF = 1 << 22
@@ -188,6 +190,7 @@ class Status:
     costas: bool
     block: int = 0
     period: int = 0
+    aided: bool = False
 
     def word(self):
         bits = DEFS
@@ -195,7 +198,8 @@ class Status:
         for name, value in (("PHASE_LOCK", self.phase_lock), ("FREQ_LOCK", self.freq_lock),
                             ("CODE_LOCK", self.code_lock), ("BIT_SYNC", self.bit_sync),
                             ("LOST", self.lost), ("WIPE_MISMATCH", self.mismatch),
-                            ("ASSIST_UNDERRUN", self.underrun), ("COSTAS", self.costas)):
+                            ("ASSIST_UNDERRUN", self.underrun), ("COSTAS", self.costas),
+                            ("AIDED", self.aided)):
             if value:
                 word |= 1 << bits["LSTAT_" + name]
         return word
@@ -225,10 +229,76 @@ class LockDetector:
                 self.count = 0
 
 
+def aiding_gates(word, mode):
+    """PLL, FLL and DLL terms switched on by an aiding word in a loop mode."""
+    carrier = (word >> 1) & 3
+    pll = carrier == CARRIER_AIDED or (carrier == CARRIER_SCALAR and mode in (MODE_FLL_PLL, MODE_PLL))
+    fll = carrier == CARRIER_SCALAR and mode in (MODE_FLL, MODE_FLL_PLL)
+    dll = mode != MODE_OFF and not word & AID_CODE
+    return pll, fll, dll
+
+
+def is_aided(word):
+    return bool(word & 7)
+
+
+def block_reached(block, pending_block):
+    return wrap(block - pending_block, 32) < 1 << 31
+
+
+@dataclass
+class DiscRecord:
+    """One discriminator record as the loop forms it (before the ring)."""
+
+    channel: int
+    run: int
+    seq: int
+    aiding: int
+    gate_pll: bool
+    gate_fll: bool
+    gate_dll: bool
+    fe_valid: bool
+    int_len: int
+    mode: int
+    wiped: bool
+    lost: int
+    lstat: int
+    block: int
+    count: int
+    period: int
+    phi: int
+    fe: int
+    disc_code: int
+    prompt_i: int
+    prompt_q: int
+    noise: int
+    dfreq: int
+    drate: int
+    dcode: int
+    code_dll: int = 0
+    freq_o: int = 0
+    rate_o: int = 0
+
+    FIELDS = ("channel", "run", "seq", "aiding", "gate_pll", "gate_fll", "gate_dll", "fe_valid", "int_len",
+              "mode", "wiped", "lost", "lstat", "block", "count", "period", "phi", "fe", "disc_code",
+              "prompt_i", "prompt_q", "noise", "dfreq", "drate", "dcode", "code_dll", "freq_o", "rate_o")
+
+    def pack(self):
+        """The 1024-bit ring entry, word w in bits 32w + 31:32w."""
+        return DEFS.pack("DREC", **{name: int(getattr(self, name)) for name in self.FIELDS})
+
+    @classmethod
+    def unpack(cls, entry):
+        values = {name: DEFS.unpack("DREC", entry, name) for name in cls.FIELDS}
+        for name in ("gate_pll", "gate_fll", "gate_dll", "fe_valid", "wiped"):
+            values[name] = bool(values[name])
+        return cls(**values)
+
+
 class LoopChannel:
     """One channel of cpg_loop, fed with its good and bad dumps in order."""
 
-    def __init__(self, channel, config, globals_, mode, run, symbols=None):
+    def __init__(self, channel, config, globals_, mode, run, symbols=None, word=0):
         self.channel = channel
         self.config = config
         self.globals = globals_
@@ -237,6 +307,14 @@ class LoopChannel:
         self.symbols = symbols
         self.corrections = []
         self.statuses = []
+        self.records = []
+        # aiding word in force, and the pending word with its block
+        self.active = True
+        self.word = word
+        self.pending = None
+        self.words_used = []
+        self.sticky_mismatch = False
+        self.detections = 0
         self.counters = dict(dumps=0, stale=0, partial=0, invalid=0, integrations=0, discarded=0)
         # intake
         self.previous_sign = None
@@ -267,6 +345,8 @@ class LoopChannel:
         """Process one dump; returns a Correction when an integration writes one."""
         flags = dump.flags
         self.counters["dumps"] += 1
+        if not self.active:
+            return None
         if dump.run != self.run:
             self.counters["stale"] += 1
             return None
@@ -376,12 +456,19 @@ class LoopChannel:
         late_mag, _ = cordic(late_i, late_q)
         code_error = divide(early_mag, late_mag)
 
+        # aiding word and gating
+        if self.pending is not None and block_reached(dump.block, self.pending[1]):
+            self.word = self.pending[0]
+            self.pending = None
+        word = self.word
+        aided = is_aided(word)
+        self.words_used.append((dump.block, word))
+        pll, fll, dll = aiding_gates(word, self.mode)
+
         # filters and correction
-        pll = self.mode in (MODE_FLL_PLL, MODE_PLL)
-        fll = self.mode in (MODE_FLL, MODE_FLL_PLL)
         p_k = phi if pll else 0
         f_k = freq_error if fll else 0
-        d_k = code_error if self.mode != MODE_OFF else 0
+        d_k = code_error if dll else 0
 
         proportional = term(config.k_pp, config.s_pp, p_k)
         code_term = term(config.k_dp, config.s_dp, d_k)
@@ -404,7 +491,10 @@ class LoopChannel:
             if abs(freq_error) >= 1 << 22:
                 self.mismatches += 1
             if self.mismatches > glob.mm_thresh:
-                self.fallback = True
+                if not aided:
+                    self.fallback = True
+                self.sticky_mismatch = True
+                self.detections += 1
                 self.window = self.mismatches = 0
             elif self.window >= max(glob.mm_window, 1):
                 self.window = self.mismatches = 0
@@ -447,6 +537,26 @@ class LoopChannel:
         status = Status(cn0=cn0, phase_lock=self.phase_lock.flag, freq_lock=self.freq_lock.flag,
                         code_lock=self.code_lock.flag, bit_sync=self.bit_sync,
                         lost=self.code_lock_seen and not self.code_lock.flag, mismatch=self.fallback,
-                        underrun=self.underrun, costas=not wiped, block=dump.block, period=end_period)
+                        underrun=self.underrun, costas=not wiped, block=dump.block, period=end_period,
+                        aided=aided)
         self.statuses.append(status)
+
+        if word & AID_RECORD:
+            offset = getattr(dump, "offset_part", (0, 0, 0))
+            self.records.append(DiscRecord(
+                channel=self.channel, run=self.run, seq=self.sequence, aiding=word, gate_pll=pll, gate_fll=fll,
+                gate_dll=dll, fe_valid=freq_valid, int_len=config.length, mode=self.mode, wiped=wiped, lost=0,
+                lstat=status.word(), block=dump.block, count=getattr(dump, "count", 0), period=end_period,
+                phi=phi, fe=freq_error, disc_code=code_error, prompt_i=prompt[0], prompt_q=prompt[1],
+                noise=self.power[1], dfreq=dfreq, drate=drate, dcode=dcode, freq_o=offset[0], rate_o=offset[1],
+                code_dll=offset[2]))
         return correction
+
+    def aiding(self, word, block):
+        """An accepted AIDING command: the word waits for its block."""
+        self.pending = (word, wrap(block, 32))
+
+    def clear_word(self):
+        """STOP, LOST or a time break."""
+        self.word = 0
+        self.pending = None

@@ -58,6 +58,10 @@ def named_spec(name, build, seed=None, length_ms=None):
     spec = corner_spec(name, build, seed, length_ms)
     if spec is not None:
         return spec
+    from .topaiding import aiding_spec
+    spec = aiding_spec(name, build, seed, length_ms)
+    if spec is not None:
+        return spec
     channels = CHANNELS[build]
     rng = np.random.default_rng(seed if seed is not None else 7)
     segments = []
@@ -237,6 +241,25 @@ def start_script(folder, start_block):
     spec = ScenarioSpec.load(os.path.join(folder, "scenario.json"))
     scenario = Scenario(spec)
     script = Script()
+    start_commands(script, spec, scenario, start_block)
+    script.save(os.path.join(folder, "start.txt"))
+    return 0
+
+
+def staging_words(state):
+    """The NCO staging registers from offset 0x10 on."""
+    return [state.phase, state.phase >> 32, state.phase >> 64, state.freq_p, state.freq_p >> 32,
+            state.freq_o, state.freq_o >> 32, state.rate_p, state.rate_p >> 32, state.rate_o,
+            state.rate_o >> 32, state.jerk, state.code_seg, state.code_dll, state.period,
+            state.chip, state.frac, state.frac >> 32, state.sec_index, state.pn]
+
+
+def start_commands(script, spec, scenario, start_block, words=None, configs=None):
+    """Time set, then per channel its rings, loop settings, staging words and START.
+
+    words gives the staged aiding word of a channel and configs its loop
+    settings where they differ from loop_config().
+    """
     change = time_set_count(start_block)
     script.comment(f"time set at count {change}")
     script.write(0x0140, change)
@@ -258,7 +281,9 @@ def start_script(folder, start_block):
             prediction_ring(script, channel, segments)
         loop_base = 0x6000 + 64 * channel
         config = loop_config(band, spec, item)
-        if config.assist_en:
+        if configs and channel in configs:
+            config = configs[channel]
+        if config.assist_en and item.assist:
             assistance_ring(script, scenario, index)
         script.comment(f"channel {channel}")
         script.write(loop_base + 0x00, config.int_len | (config.sym_len << 8) | (int(config.assist_en) << 16))
@@ -270,18 +295,14 @@ def start_script(folder, start_block):
         script.write(loop_base + 0x30, config.s_ff | (config.s_fr << 8) | (config.s_dp << 16) | (config.s_di << 24))
 
         base = 0x4000 + 128 * channel
-        words = [state.phase, state.phase >> 32, state.phase >> 64, state.freq_p, state.freq_p >> 32,
-                 state.freq_o, state.freq_o >> 32, state.rate_p, state.rate_p >> 32, state.rate_o,
-                 state.rate_o >> 32, state.jerk, state.code_seg, state.code_dll, state.period,
-                 state.chip, state.frac, state.frac >> 32, state.sec_index, state.pn]
-        for number, word in enumerate(words):
+        for number, word in enumerate(staging_words(state)):
             script.write(base + 0x10 + 4 * number, word)
+        if words is not None:
+            script.write(base + 0x6C, words.get(channel, 0))
         script.write(base + 0x04, block)
         script.write(base + 0x08, MODE_PLL)
         script.write(base + 0x00, 1)
         script.check(base + 0x60, 0x5, 0xFF)
-    script.save(os.path.join(folder, "start.txt"))
-    return 0
 
 
 def expected_records(folder, start_block, last_count, invalid_counts=()):

@@ -6,11 +6,63 @@ from .lane import ACC_W, NUM_TAPS, Dump, flag, wrap_signed
 from .nco import BLOCK, COS_TABLE, REPLICA_ONE, SIN_TABLE, Channel
 
 
+STATE_IDLE, STATE_HANDOVER, STATE_PULL_IN, STATE_PLL_LOCK, STATE_TRACKING, STATE_LOST = range(6)
+REASON_COMMAND, REASON_LOCK, REASON_UNLOCK, REASON_LOST = 1, 2, 3, 4
+STATE_MODES = {STATE_PULL_IN: 1, STATE_PLL_LOCK: 2, STATE_TRACKING: 3}
+
+
+class ChannelControl:
+    """State of one channel in cpg_chan, judged on every loop status word.
+
+    thresholds are FLL_COUNT, PLL_COUNT and UNLOCK_COUNT of LOCK_CONFIG.
+    """
+
+    def __init__(self, loop, state=STATE_TRACKING, thresholds=(4, 4, 8)):
+        self.loop = loop
+        self.state = state
+        self.reason = REASON_COMMAND
+        self.thresholds = [max(value, 1) for value in thresholds]
+        self.count = 0
+        self.changes = []
+        self.losses = 0
+
+    def judge(self, status):
+        if self.state not in STATE_MODES:
+            return
+        if status.lost and not status.aided:
+            self.change(STATE_LOST, REASON_LOST, status)
+            self.losses += 1
+            self.loop.active = False
+            self.loop.clear_word()
+            return
+        if self.state == STATE_PULL_IN:
+            met, threshold, following, reason = status.freq_lock, self.thresholds[0], STATE_PLL_LOCK, REASON_LOCK
+        elif self.state == STATE_PLL_LOCK:
+            met, threshold, following, reason = status.phase_lock, self.thresholds[1], STATE_TRACKING, REASON_LOCK
+        else:
+            met, threshold, following, reason = (not status.phase_lock, self.thresholds[2], STATE_PLL_LOCK,
+                                                 REASON_UNLOCK)
+        if not met:
+            self.count = 0
+            return
+        self.count += 1
+        if self.count >= threshold:
+            self.change(following, reason, status)
+            self.loop.mode = STATE_MODES[following]
+
+    def change(self, state, reason, status):
+        self.state = state
+        self.reason = reason
+        self.count = 0
+        self.changes.append((status.block, state, reason))
+
+
 class TrackedChannel:
     """One channel in a lane: NCOs, taps, dumps, snapshots and its loop."""
 
-    def __init__(self, channel_id, target, schedule, spacing, loop=None):
+    def __init__(self, channel_id, target, schedule, spacing, loop=None, control=None):
         self.channel_id = channel_id
+        self.control = control
         self.target = target
         self.schedule = schedule
         self.spacing = spacing
@@ -94,14 +146,23 @@ class TrackedChannel:
                  int(wrap_signed(sign * int(self.open[tap, 1]), ACC_W))) for tap in range(NUM_TAPS)]
         dump = Dump(channel=self.channel_id, run=self.schedule.run, period=state.period,
                     index=epoch_sample, sums=sums, flags=flags)
+
+        # offset part at the closing epoch, as the dump carries it to the loop
+        closing, _ = self.nco.state_at(epoch_sample)
+        dump.offset_part = (closing.freq_o, closing.rate_o, closing.code_dll)
+        dump.count = 2 * epoch_sample if self.target.band == 0 else epoch_sample
+
         self.dumps.append(dump)
         self.first_dump = False
         self.opened = epoch_sample
         self.open[:] = 0
         if self.loop is not None:
+            integrations = len(self.loop.statuses)
             correction = self.loop.dump(dump)
             if correction is not None:
                 self.nco.add_correction(correction)
+            if self.control is not None and len(self.loop.statuses) > integrations:
+                self.control.judge(self.loop.statuses[-1])
 
     def snapshot(self, number, sample, valid):
         flags = 1 << DEFS["SFLAG_VALID"]

@@ -1,0 +1,754 @@
+"""Top-level aiding tests: scenarios, timed register scripts and the check of records and registers."""
+import os
+
+import numpy as np
+
+from .defs import DEFS
+from .loop import AID_RECORD, DiscRecord, LoopChannel, LoopChannelConfig
+from .nco import BAND_L1, BLOCK, Segment, wrap
+from .records import Entry, Expected, compare, read_records
+from .scenario import Scenario, ScenarioSpec
+from .signal import truth_state
+from .topcase import (CHANNELS, MODE_PLL, SPACING, Script, header_check, loop_config, make_satellite, pn_seed,
+                      prediction_ring, staging_words, start_commands)
+from .topcorner import ASSIST_RING_BASE, ASSIST_RING_SIZE, ASSIST_WORDS, loop_globals, place_code
+from .tracker import STATE_IDLE, ChannelControl, TrackedChannel
+
+DISC_RING_BASE = 0x01_6000_0000
+PRED_RING_BASE = 0x02_0000_0000
+PRED_RING_SIZE = 16
+
+REG_CL_THRESH = 0x040C
+REG_RECORDS = 0x0444
+REG_RECORDS_LOST = 0x0448
+REG_LOSSES = 0x0C58
+REG_MISMATCHES = 0x043C
+REG_IRQ_STATUS = 0x0010
+IRQ_WIPE_MISMATCH = 6
+
+CMD_START, CMD_STOP, CMD_AIDING = 1, 2, 4
+CMD_FLUSH = 1 << 5
+
+# Loop and channel see a register access or command between two dumps of a
+# channel only if no dump is near, so every step is placed where no channel
+# closes a dump from QUIET_BEFORE L1 blocks before to QUIET_AFTER blocks after
+# the block the testbench waits for. The scenarios put every code epoch at the
+# same place in the millisecond, which leaves most blocks free.
+QUIET_BEFORE = 3
+QUIET_AFTER = 2
+EPOCH_COUNT = 8192 + 20460 + 1024
+
+# Register read masks by tag
+MASKS = {"aiding": 0x1FF, "chan_status": 0x0100FF77, "loop_status": 0x0200FF07, "lstat": 0xFFFFFFFF,
+         "mismatches": 0xFFFFFFFF, "losses": 0xFFFFFFFF, "records": 0xFFFFFFFF, "records_lost": 0xFFFFFFFF,
+         "irq": (1 << IRQ_WIPE_MISMATCH) | (1 << DEFS["IRQ_DISC_RECORD"])}
+
+
+def channel_base(channel):
+    return 0x4000 + 128 * channel
+
+
+def loop_base(channel):
+    return 0x6000 + 64 * channel
+
+
+def scale_of(band):
+    return 2 if band == BAND_L1 else 1
+
+
+def band_block(band, l1_block):
+    return l1_block * (2 // scale_of(band))
+
+
+# ---------------------------------------------------------------------------
+# Scenarios
+# ---------------------------------------------------------------------------
+def aiding_spec(name, build, seed=None, length_ms=None):
+    """Scenarios of the aiding tests, or None for another name."""
+    if not name.startswith("aiding_"):
+        return None
+    rng = np.random.default_rng(seed if seed is not None else 17)
+    l5 = build == "l1l5"
+    fields = {}
+    if name == "aiding_records":
+        channels = [0, 1, 2] + ([24] if l5 else [])
+        words = {0: 0x8, 1: 0x0, 2: 0x8, 24: 0x8}
+        milliseconds = 6
+        corner = dict(measure=True)
+    elif name == "aiding_switch":
+        channels = [0, 1] + ([24] if l5 else [])
+        words = {channel: 0x8 for channel in channels}
+        milliseconds = 12
+        corner = dict(measure=True)
+    elif name == "aiding_restart":
+        channels = [0] + ([24] if l5 else [])
+        words = {channel: 0x8 for channel in channels}
+        milliseconds = 9
+        corner = {}
+    elif name == "aiding_weak":
+        channels = [0, 1] + ([24] if l5 else [])
+        words = {0: 0xC, 1: 0x8, 24: 0xC}
+        milliseconds = 9
+        # external channels get a symbol a code period that has nothing to do
+        # with the data, so their wiped prompts jump by half a cycle at two
+        # checks in three and trip the detector
+        corner = dict(wrong_wipe=[channel for channel in channels if words[channel] & 6])
+        fields = dict(loop_globals=dict(lock_in=2, lock_out=3, mm_window=8, mm_thresh=0))
+    else:
+        raise SystemExit(f"unknown scenario {name}")
+    satellites = []
+    for channel in channels:
+        item = make_satellite(rng, channel, 40.0)
+        satellites.append(place_code(item, EPOCH_COUNT, 100 * item.satellite().length))
+    if length_ms:
+        milliseconds = length_ms
+    corner.update(kind=name, words={str(channel): words[channel] for channel in channels})
+    return ScenarioSpec(name=name, build=build, seed=int(rng.integers(1, 1 << 30)), counts=40920 * milliseconds,
+                        satellites=satellites, corner=corner, **fields)
+
+
+def truth_segment(scenario, index, sample, error_hz=0.0):
+    """A segment from the truth at a tracking sample, with a frequency error."""
+    target = scenario.target(index)
+    satellite = scenario.satellites[index]
+    rate = 20.46e6 if satellite.band == BAND_L1 else 40.92e6
+    state = truth_state(satellite, sample, target.k_aid, target.g_nom)
+    error = int(round(error_hz / rate * 2 ** 64))
+    return Segment(start=scale_of(satellite.band) * sample, freq=state.freq_p + error, rate=state.rate_p,
+                   jerk=state.jerk, code=state.code_seg)
+
+
+def epoch_blocks(scenario, start_block, last_block):
+    """L1 blocks in which a channel closes a dump, from the truth code phase."""
+    busy = set()
+    for satellite in scenario.satellites:
+        counts = 2048 * np.arange(start_block, last_block + 2, dtype=np.float64)
+        periods = np.floor(satellite.chips(counts) / satellite.length)
+        for number in np.nonzero(np.diff(periods))[0]:
+            busy.add(start_block + int(number))
+    return busy
+
+
+class Planner:
+    """Steps of the run, each at the L1 block the testbench waits for."""
+
+    def __init__(self, spec, scenario, start_block):
+        self.spec = spec
+        self.scenario = scenario
+        self.start_block = start_block
+        self.busy = epoch_blocks(scenario, start_block, start_block + 2 * spec.counts // 4096)
+        self.steps = []
+
+    def quiet(self, block):
+        while any(other in self.busy for other in range(block - QUIET_BEFORE, block + QUIET_AFTER + 1)):
+            block += 1
+        return block
+
+    def add(self, block, *step):
+        self.steps.append((block, step))
+
+    def channels(self):
+        return [item.channel for item in self.spec.satellites]
+
+    def index_of(self, channel):
+        return [item.channel for item in self.spec.satellites].index(channel)
+
+    def band(self, channel):
+        return self.spec.satellites[self.index_of(channel)].band
+
+    def aiding(self, block, channel, word, l1_target, flush=False):
+        self.add(block, "aiding", channel, word, band_block(self.band(channel), l1_target), flush)
+
+    def reads(self, block, tags, channels=None):
+        for tag in tags:
+            if tag in ("aiding", "chan_status", "loop_status", "lstat"):
+                for channel in channels or self.channels():
+                    self.add(block, "read", tag, channel)
+            else:
+                self.add(block, "read", tag, None)
+
+    def stop_all(self, block):
+        for channel in self.channels():
+            self.add(block, "stop", channel, band_block(self.band(channel), block + 3))
+        self.add(block, "pause", 40000)
+        self.reads(block, ("aiding", "chan_status", "records", "records_lost", "irq"))
+
+
+def orbital_switches(band, take_over):
+    """Four segments queued at the take-over: one before its block and three after."""
+    first = band_block(band, take_over)
+    step = band_block(band, 1)
+    return [(BLOCK * (first - 2 * step) + 311, 2.0), (BLOCK * (first + 12 * step) + 517, -1.5),
+            (BLOCK * (first + 30 * step), 1.0), (BLOCK * (first + 55 * step) + 1023, -2.5)]
+
+
+def make_plan(spec, scenario, start_block):
+    """Orbital segments by channel (given before the START) and the timed steps."""
+    planner = Planner(spec, scenario, start_block)
+    kind = spec.corner["kind"]
+    start = start_block
+    orbitals = {}
+    if kind == "aiding_records":
+        block = planner.quiet(start + 20)
+        planner.add(block, "slverr", channel_base(1) + 0x6C, 0x6)
+        planner.add(block, "check", channel_base(1) + 0x6C, 0x0, 0xF)
+        planner.reads(block, ("aiding", "loop_status", "chan_status"))
+        planner.stop_all(planner.quiet(start + 80))
+    elif kind == "aiding_switch":
+        first = planner.quiet(start + 50)
+        second = planner.quiet(first + 66)
+        third = planner.quiet(second + 36)
+        last = planner.quiet(third + 36)
+        take_over, back, scalar = first + 6, second + 6, third + 6
+        for channel in planner.channels():
+            band = planner.band(channel)
+            orbitals[channel] = [(sample, error) for sample, error in orbital_switches(band, take_over)]
+
+        # scalar to external, channel 0 code and carrier with FLUSH, channel 1
+        # code and aided carrier without (its first command replaced), the L5
+        # channel carrier only with FLUSH
+        planner.aiding(first, 0, 0xD, take_over, flush=True)
+        planner.add(first, "segments", 0, [(BLOCK * (take_over + 4), 0.0), (BLOCK * (back + 10) + 100, 0.5)])
+        planner.aiding(first, 1, 0xD, take_over + 20)
+        planner.aiding(first, 1, 0xB, take_over)
+        planner.add(first, "segments", 1, [(BLOCK * (take_over + 70), 0.0)])
+        if 24 in planner.channels():
+            planner.aiding(first, 24, 0xC, take_over, flush=True)
+            planner.add(first, "segments", 24, [(BLOCK * band_block(planner.band(24), take_over + 4), 0.0)])
+        planner.reads(first, ("aiding",))
+
+        # and back, in one or two steps
+        planner.aiding(second, 0, 0x8, back, flush=True)
+        planner.aiding(second, 1, 0x9, back)
+        if 24 in planner.channels():
+            planner.aiding(second, 24, 0x9, back)
+        planner.reads(second, ("aiding", "lstat"))
+        planner.aiding(third, 1, 0x8, scalar)
+        if 24 in planner.channels():
+            planner.aiding(third, 24, 0x8, scalar, flush=True)
+        planner.reads(third, ("aiding",))
+        planner.stop_all(last)
+    elif kind == "aiding_restart":
+        first = planner.quiet(start + 30)
+        second = planner.quiet(first + 46)
+        restart = planner.quiet(second + 6)
+        last = planner.quiet(restart + 56)
+        pending = restart + 16
+        for channel in planner.channels():
+            planner.aiding(first, channel, 0xD, first + 6)
+        for channel in planner.channels():
+            planner.aiding(second, channel, 0xB, pending)
+        planner.reads(second, ("aiding",))
+        for channel in planner.channels():
+            planner.add(restart, "start", channel, band_block(planner.band(channel), restart + 4), 0x8)
+        planner.reads(restart, ("aiding", "chan_status", "loop_status", "lstat"))
+        planner.reads(planner.quiet(pending + 10), ("aiding",))
+        planner.stop_all(last)
+    elif kind == "aiding_weak":
+        lose = planner.quiet(start + 80)
+        last = planner.quiet(lose + 60)
+        planner.reads(lose, ("chan_status",))
+        planner.add(lose, "global", REG_CL_THRESH, 0xFFFF, "cl_thresh")
+        planner.reads(last, ("chan_status", "loop_status", "lstat", "aiding", "mismatches", "losses", "irq"))
+        planner.stop_all(planner.quiet(last + 1))
+    return orbitals, planner.steps
+
+
+# ---------------------------------------------------------------------------
+# Scripts for the testbench
+# ---------------------------------------------------------------------------
+def channel_configs(spec, start_block):
+    """Loop settings of every channel, with the wrong wipe where the scenario has it."""
+    configs = {}
+    symbols = {}
+    for index, item in enumerate(spec.satellites):
+        config = loop_config(item.band, spec, item)
+        if item.channel in spec.corner.get("wrong_wipe", ()):
+            scenario = Scenario(spec)
+            block = band_block(item.band, start_block)
+            _, schedule = scenario.start_schedule(index, block, 1, pn_seed(item.channel))
+            pattern = (0, 1, 1, 0, 0, 1)
+            symbols[item.channel] = [pattern[number % len(pattern)] for number in range(128 * ASSIST_WORDS)]
+            config = LoopChannelConfig(**{**config.__dict__, "assist_en": True, "sym_len": 1,
+                                          "assist_start": wrap(schedule.state.period + 1, 32)})
+        configs[item.channel] = config
+    return configs, symbols
+
+
+def wrong_assist_ring(script, channel, symbols):
+    base = ASSIST_RING_BASE + 0x1000 * channel
+    ring = 0x1000 + 32 * (64 + channel)
+    script.comment(f"assistance ring of channel {channel}, symbols unrelated to the data")
+    for word in range(ASSIST_WORDS):
+        bits = symbols[128 * word:128 * word + 128]
+        script.poke(base + 16 * word, sum(bit << number for number, bit in enumerate(bits)))
+    script.write(ring + 0x00, base)
+    script.write(ring + 0x04, base >> 32)
+    script.write(ring + 0x08, ASSIST_RING_SIZE)
+    script.write(ring + 0x10, ASSIST_WORDS)
+    script.write(ring + 0x14, 1)
+
+
+def write_scripts(folder, start_block):
+    """start.txt (rings and START of every channel) and run.txt (the timed steps)."""
+    spec = ScenarioSpec.load(os.path.join(folder, "scenario.json"))
+    scenario = Scenario(spec)
+    orbitals, steps = make_plan(spec, scenario, start_block)
+    configs, symbols = channel_configs(spec, start_block)
+    words = {int(channel): word for channel, word in spec.corner["words"].items()}
+
+    script = Script()
+    tails = {}
+    for index, item in enumerate(spec.satellites):
+        channel = item.channel
+        if channel in symbols:
+            wrong_assist_ring(script, channel, symbols[channel])
+        segments = [truth_segment(scenario, index, sample, error) for sample, error in orbitals.get(channel, ())]
+        if segments:
+            prediction_ring(script, channel, segments)
+        tails[channel] = len(segments)
+    start_commands(script, spec, scenario, start_block, words, configs)
+    script.save(os.path.join(folder, "start.txt"))
+
+    run = Script()
+    for block, step in steps:
+        run.lines.append(f"B {block}")
+        kind = step[0]
+        if kind == "aiding":
+            _, channel, word, target_block, flush = step
+            base = channel_base(channel)
+            run.comment(f"AIDING {word:#x} at block {target_block} for channel {channel}{' with FLUSH' if flush else ''}")
+            run.write(base + 0x6C, word)
+            run.write(base + 0x04, target_block)
+            run.write(base + 0x00, CMD_AIDING | (CMD_FLUSH if flush else 0))
+            run.check(base + 0x60, 0x104, 0x1FF)
+            run.check(base + 0x64, target_block)
+        elif kind == "segments":
+            _, channel, switches = step
+            index = [item.channel for item in spec.satellites].index(channel)
+            ring_base = PRED_RING_BASE + 0x10000 * channel
+            run.comment(f"steering segments of channel {channel}")
+            for sample, error in switches:
+                word = truth_segment(scenario, index, sample, error).pack()
+                entry = ring_base + 32 * (tails[channel] % PRED_RING_SIZE)
+                run.poke(entry, word & ((1 << 128) - 1))
+                run.poke(entry + 16, word >> 128)
+                tails[channel] += 1
+            run.write(0x1000 + 32 * channel + 0x10, tails[channel] % PRED_RING_SIZE)
+        elif kind == "start":
+            _, channel, target_block, word = step
+            index = [item.channel for item in spec.satellites].index(channel)
+            _, schedule = scenario.start_schedule(index, target_block, 2, pn_seed(channel))
+            base = channel_base(channel)
+            run.comment(f"START of channel {channel} at block {target_block}")
+            for number, value in enumerate(staging_words(schedule.state)):
+                run.write(base + 0x10 + 4 * number, value)
+            run.write(base + 0x6C, word)
+            run.write(base + 0x04, target_block)
+            run.write(base + 0x08, MODE_PLL)
+            run.write(base + 0x00, CMD_START)
+            run.check(base + 0x60, 0x5, 0x1FF)
+        elif kind == "stop":
+            _, channel, target_block = step
+            base = channel_base(channel)
+            run.write(base + 0x04, target_block)
+            run.write(base + 0x00, CMD_STOP)
+            run.check(base + 0x60, 0x6, 0x1FF)
+        elif kind == "global":
+            run.write(step[1], step[2])
+        elif kind == "slverr":
+            run.lines.append(f"S {step[1]:04x} {step[2]:08x}")
+        elif kind == "check":
+            run.check(step[1], step[2], step[3])
+        elif kind == "pause":
+            run.lines.append(f"P {step[1]}")
+        elif kind == "read":
+            _, tag, channel = step
+            run.lines.append(f"L {read_address(tag, channel):04x} {tag_name(tag, channel)}")
+    run.save(os.path.join(folder, "run.txt"))
+    return 0
+
+
+def read_address(tag, channel):
+    return {"aiding": lambda: loop_base(channel) + 0x3C, "chan_status": lambda: channel_base(channel) + 0x0C,
+            "loop_status": lambda: loop_base(channel) + 0x34, "lstat": lambda: loop_base(channel) + 0x38,
+            "mismatches": lambda: REG_MISMATCHES, "losses": lambda: REG_LOSSES, "records": lambda: REG_RECORDS,
+            "records_lost": lambda: REG_RECORDS_LOST, "irq": lambda: REG_IRQ_STATUS}[tag]()
+
+
+def tag_name(tag, channel):
+    return tag if channel is None else f"{tag}:{channel}"
+
+
+# ---------------------------------------------------------------------------
+# Model run
+# ---------------------------------------------------------------------------
+class Run:
+    """One run of a channel: its lane, loop and channel control state."""
+
+    def __init__(self, scenario, spec, index, block, run, word, config, symbols, globals_):
+        item = spec.satellites[index]
+        target, schedule = scenario.start_schedule(index, block, run, pn_seed(item.channel))
+        self.loop = LoopChannel(item.channel, config, globals_, MODE_PLL, run, symbols, word)
+        self.control = ChannelControl(self.loop)
+        self.tracked = TrackedChannel(item.channel, target, schedule, SPACING[item.band], self.loop, self.control)
+        self.band = item.band
+        self.end_block = None
+        self.flushed = []
+
+
+class ModelRun:
+    def __init__(self, folder, start_block):
+        self.spec = ScenarioSpec.load(os.path.join(folder, "scenario.json"))
+        self.scenario = Scenario(self.spec)
+        self.start_block = start_block
+        self.orbitals, self.steps = make_plan(self.spec, self.scenario, start_block)
+        self.configs, self.symbols = channel_configs(self.spec, start_block)
+        self.globals = loop_globals(self.spec)
+        self.words = {int(channel): word for channel, word in self.spec.corner["words"].items()}
+        self.runs = {}
+        self.expected_reads = []
+        self.mailbox = {}
+        for index, item in enumerate(self.spec.satellites):
+            run = Run(self.scenario, self.spec, index, band_block(item.band, start_block), 1,
+                      self.words[item.channel], self.configs[item.channel], self.symbols.get(item.channel),
+                      self.globals)
+            run.tracked.schedule.segments = [truth_segment(self.scenario, index, sample, error)
+                                              for sample, error in self.orbitals.get(item.channel, ())]
+            run.tracked.nco.begin()
+            run.tracked.nco.extend()
+            self.runs[item.channel] = [run]
+            self.mailbox[item.channel] = 1
+
+    def current(self, channel):
+        return self.runs[channel][-1]
+
+    def index_of(self, channel):
+        return [item.channel for item in self.spec.satellites].index(channel)
+
+    def apply(self, block, step):
+        kind = step[0]
+        if kind == "aiding":
+            _, channel, word, target_block, flush = step
+            run = self.current(channel)
+            run.loop.aiding(word, target_block)
+            if flush:
+                nco = run.tracked.nco
+                kept = nco.segments[:nco.segment_position]
+                first = BLOCK * target_block
+                for sample, segment, late in nco.segments[nco.segment_position:]:
+                    if sample >= first:
+                        run.flushed.append(sample)
+                    else:
+                        kept.append((sample, segment, late))
+                nco.segments = kept
+        elif kind == "segments":
+            _, channel, switches = step
+            run = self.current(channel)
+            nco = run.tracked.nco
+            index = self.index_of(channel)
+            for sample, error in switches:
+                if sample < BLOCK * nco.next_block:
+                    raise SystemExit(f"segment at {sample} comes after the lane has passed it")
+                nco.segments.append((sample, truth_segment(self.scenario, index, sample, error), False))
+        elif kind == "start":
+            _, channel, target_block, word = step
+            old = self.current(channel)
+            old.loop.active = False
+            old.end_block = target_block
+            index = self.index_of(channel)
+            run = Run(self.scenario, self.spec, index, target_block, old.loop.run + 1, word,
+                      self.configs[channel], self.symbols.get(channel), self.globals)
+            self.runs[channel].append(run)
+            self.mailbox[channel] += 1
+        elif kind == "stop":
+            _, channel, target_block = step
+            run = self.current(channel)
+            run.loop.active = False
+            run.loop.clear_word()
+            run.control.state = STATE_IDLE
+            run.control.reason = 1
+            run.end_block = target_block
+        elif kind == "global":
+            setattr(self.globals, step[3], step[2])
+        elif kind == "read":
+            _, tag, channel = step
+            mask = MASKS[tag]
+            if tag == "loop_status" and not self.current(channel).loop.active:
+                # the mode an inactive channel shows is left open
+                mask &= ~0x6
+            self.expected_reads.append((block, tag_name(tag, channel), self.expected(tag, channel), mask))
+
+    def expected(self, tag, channel):
+        if tag == "aiding":
+            loop = self.current(channel).loop
+            value = loop.word
+            if loop.pending is not None:
+                value |= (loop.pending[0] << 4) | 0x100
+            return value
+        if tag == "chan_status":
+            run = self.current(channel)
+            control = run.control
+            enabled = control.state in (2, 3, 4)
+            return control.state | (control.reason << 4) | (run.loop.run << 8) | (int(enabled) << 24)
+        if tag == "loop_status":
+            loop = self.current(channel).loop
+            return (int(loop.active) | (loop.mode << 1) | (loop.run << 8) | (int(loop.sticky_mismatch) << 25))
+        if tag == "lstat":
+            loop = self.current(channel).loop
+            return loop.statuses[-1].word() if loop.statuses else 0
+        every = [run for runs in self.runs.values() for run in runs]
+        if tag == "mismatches":
+            return sum(run.loop.detections for run in every)
+        if tag == "losses":
+            return sum(run.control.losses for run in every)
+        if tag == "records":
+            return sum(len(run.loop.records) for run in every)
+        if tag == "records_lost":
+            return 0
+        if tag == "irq":
+            value = 0
+            if any(run.loop.detections for run in every):
+                value |= 1 << IRQ_WIPE_MISMATCH
+            if any(run.loop.records for run in every):
+                value |= 1 << DEFS["IRQ_DISC_RECORD"]
+            return value
+        raise SystemExit(f"unknown read {tag}")
+
+    def simulate(self):
+        spec = self.spec
+        scenario = self.scenario
+        last = max(block for block, _ in self.steps) + 4
+        by_block = {}
+        for block, step in self.steps:
+            by_block.setdefault(block, []).append(step)
+        epochs = {band: scenario.epochs(band, band_block(band, self.start_block), band_block(band, last + 1))
+                  for band in scenario.bands()}
+        for l1_block in range(self.start_block, last):
+            for step in by_block.get(l1_block, ()):
+                self.apply(l1_block, step)
+            for band in scenario.bands():
+                for block in range(band_block(band, l1_block), band_block(band, l1_block + 1)):
+                    self.process(band, block, epochs[band].get(block, ()))
+
+    def process(self, band, block, epochs):
+        members = [run for runs in self.runs.values() for run in runs
+                   if run.band == band and (run.end_block is None or block < run.end_block)]
+        if not members:
+            return
+        samples_i, samples_q = self.scenario.tracking_block(band, block)
+        valid = self.scenario.block_valid(band, block)
+        for run in members:
+            run.tracked.process(block, samples_i, samples_q, valid, epochs)
+
+    def records(self):
+        result = []
+        for channel, runs in sorted(self.runs.items()):
+            for run in runs:
+                result += run.loop.records
+        return result
+
+
+# ---------------------------------------------------------------------------
+# Check
+# ---------------------------------------------------------------------------
+def read_disc_records(path):
+    """Ring entries as the testbench saved them: 8 beats a line, beat 0 first."""
+    entries = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if len(words) != DEFS["DREC_BEATS"]:
+                raise SystemExit(f"{path}: a line of {len(words)} beats")
+            text = "".join(reversed(words)).lower()
+            unknown = any(character in "xz" for character in text)
+            entries.append((int(text.replace("x", "0").replace("z", "0"), 16), unknown))
+    return entries
+
+
+def compare_disc(model_records, entries):
+    """Cases (where, field, expected, seen) between the model's records and the ring's."""
+    cases = []
+    seen_by_channel = {}
+    for entry, unknown in entries:
+        record = DiscRecord.unpack(entry)
+        if unknown:
+            cases.append((f"channel {record.channel} block {record.block}", "record", "known bits", "X"))
+        if entry >> DEFS["DREC_W"] - 6 * 32:
+            cases.append((f"channel {record.channel} block {record.block}", "words 26 to 31", 0,
+                          hex(entry >> DEFS["DREC_W"] - 6 * 32)))
+        spare = entry & ((0xFF << 40) | 0xC0)
+        if spare:
+            cases.append((f"channel {record.channel} block {record.block}", "unused bits", 0, hex(spare)))
+        seen_by_channel.setdefault(record.channel, []).append(record)
+    wanted_by_channel = {}
+    for record in model_records:
+        wanted_by_channel.setdefault(record.channel, []).append(DiscRecord.unpack(record.pack()))
+    for channel in sorted(set(seen_by_channel) | set(wanted_by_channel)):
+        wanted = wanted_by_channel.get(channel, [])
+        seen = seen_by_channel.get(channel, [])
+        for number in range(max(len(wanted), len(seen))):
+            if number >= len(seen):
+                mine = wanted[number]
+                cases.append((f"channel {channel} run {mine.run} block {mine.block}", "record", "written", "missing"))
+                continue
+            if number >= len(wanted):
+                theirs = seen[number]
+                cases.append((f"channel {channel} run {theirs.run} block {theirs.block}", "record", "none",
+                              "written"))
+                continue
+            mine, theirs = wanted[number], seen[number]
+            for name in DiscRecord.FIELDS:
+                if getattr(mine, name) != getattr(theirs, name):
+                    cases.append((f"channel {channel} run {mine.run} block {mine.block}", name,
+                                  hex(int(getattr(mine, name))), hex(int(getattr(theirs, name)))))
+    return cases
+
+
+def truth_count_cases(spec, scenario, model_records):
+    """COUNT of every record against the truth's code epoch, within a quarter chip."""
+    cases = []
+    worst = 0.0
+    for record in model_records:
+        index = [item.channel for item in spec.satellites].index(record.channel)
+        satellite = scenario.satellites[index]
+        chips = float(satellite.chips(float(record.count)))
+        error = (chips + satellite.length / 2) % satellite.length - satellite.length / 2
+        # one tracking sample is 0.05 chip on L1 and 0.25 chip on L5
+        limit = (0.05 if satellite.band == BAND_L1 else 0.25) + 0.05
+        worst = max(worst, abs(error))
+        if abs(error) > limit:
+            cases.append((f"channel {record.channel} block {record.block}", "COUNT against the truth",
+                          f"a code epoch within {limit} chip", f"{error:+.3f} chip"))
+    print(f"check: {len(model_records)} model records, COUNT within {worst:.4f} chip of the truth's code epoch")
+    return cases
+
+
+def read_registers(path):
+    values = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 2:
+                values.append((words[0], int(words[1], 16)))
+            elif words:
+                raise SystemExit(f"{path}: cannot read '{line.strip()}'")
+    return values
+
+
+def register_cases(model, path):
+    cases = []
+    seen = read_registers(path)
+    if len(seen) != len(model.expected_reads):
+        cases.append(("registers", "reads", len(model.expected_reads), len(seen)))
+    for (block, name, value, mask), (seen_name, seen_value) in zip(model.expected_reads, seen):
+        if seen_name != name:
+            cases.append((f"block {block}", "read", name, seen_name))
+        elif (seen_value ^ value) & mask:
+            cases.append((f"block {block}", name, f"{value:#010x} under {mask:#010x}", f"{seen_value:#010x}"))
+    return cases
+
+
+def measurement_cases(model, records_path, first_epoch):
+    """Measurement records up to the STOP against the model's snapshots."""
+    spec = model.spec
+    stop = min(block for block, step in model.steps if step[0] == "stop")
+    last_count = 2 * BLOCK * (stop - QUIET_BEFORE)
+    channels = CHANNELS[spec.build]
+    expected = {}
+    epoch = 0
+    while spec.epoch_start + epoch * spec.epoch_period < last_count:
+        expected[epoch] = Expected(epoch=epoch, count=spec.epoch_start + epoch * spec.epoch_period)
+        epoch += 1
+    for channel, runs in model.runs.items():
+        for run in runs:
+            statuses = run.loop.statuses
+            for snap in run.tracked.snapshots:
+                if snap.epoch not in expected:
+                    continue
+                block = snap.index >> 10
+                item = expected[snap.epoch]
+                item.entries[channel] = Entry.from_snapshot(snap)
+                earlier = [status for status in statuses if status.block < block]
+                choices = [earlier[-1].word() if earlier else 0]
+                choices += [status.word() for status in statuses if status.block == block]
+                item.status_choices[channel] = choices
+    records = [record for record in read_records(records_path, channels) if record.count < last_count]
+    cases = compare(records, list(expected.values()), channels, header_check(model.start_block, first_epoch))
+    got = {record.epoch for record in records}
+    for epoch, item in expected.items():
+        if item.entries and epoch not in got:
+            cases.append((epoch, "measurement record", "written", "missing"))
+    print(f"check: {len(records)} measurement records up to count {last_count}")
+    return [(f"epoch {epoch}", name, mine, theirs) for epoch, name, mine, theirs in cases]
+
+
+def corner_cases(model):
+    """What the scenario is built to show, in the model's own run."""
+    kind = model.spec.corner["kind"]
+    cases = []
+    notes = []
+    if kind == "aiding_switch":
+        for channel, runs in model.runs.items():
+            run = runs[0]
+            used = sorted({word for _, word in run.loop.words_used})
+            external = [record for record in run.loop.records if record.aiding & 6 == 4]
+            if external:
+                notes.append(f"channel {channel} R_o {external[0].rate_o} at its first external record")
+                if external[0].rate_o == 0:
+                    cases.append((f"channel {channel}", "R_o at the take-over", "not 0", 0))
+            notes.append(f"channel {channel} words {[hex(word) for word in used]}, "
+                         f"{len(run.flushed)} segments flushed")
+        if len(model.runs[0][0].flushed) != 4:
+            cases.append(("channel 0", "segments flushed", 4, len(model.runs[0][0].flushed)))
+        if model.runs[1][0].flushed:
+            cases.append(("channel 1", "segments flushed", 0, len(model.runs[1][0].flushed)))
+    if kind == "aiding_restart":
+        for channel, runs in model.runs.items():
+            first = {record.aiding for record in runs[0].loop.records}
+            second = {record.aiding for record in runs[1].loop.records}
+            notes.append(f"channel {channel} run 1 words {sorted(first)}, run 2 words {sorted(second)}")
+            if 0xD not in first or second != {0x8}:
+                cases.append((f"channel {channel}", "words", "0xd in run 1, only 0x8 in run 2",
+                              f"{sorted(first)}, {sorted(second)}"))
+    if kind == "aiding_weak":
+        for channel, runs in model.runs.items():
+            run = runs[0]
+            statuses = run.loop.statuses
+            external = channel in model.spec.corner["wrong_wipe"]
+            lost = any(status.lost for status in statuses)
+            notes.append(f"channel {channel} detections {run.loop.detections}, LOST {int(lost)}, "
+                         f"state changes {run.control.changes}, Costas integrations "
+                         f"{sum(status.costas for status in statuses)}")
+            if external and (run.loop.detections < 2 or not lost or run.control.changes or run.loop.fallback
+                             or any(status.costas for status in statuses[1:])):
+                cases.append((f"channel {channel}", "held externally",
+                              "two detections or more, LOST, no fallback or state change", notes[-1]))
+            if not external and [change[1] for change in run.control.changes] != [5]:
+                cases.append((f"channel {channel}", "scalar channel", "LOST", run.control.changes))
+    for note in notes:
+        print(f"check: {note}")
+    return cases
+
+
+def check(folder, start_block, disc_path, meas_path, regs_path, first_epoch):
+    model = ModelRun(folder, start_block)
+    model.simulate()
+    records = model.records()
+    cases = compare_disc(records, read_disc_records(disc_path))
+    cases += truth_count_cases(model.spec, model.scenario, records)
+    cases += register_cases(model, regs_path)
+    if model.spec.corner.get("measure"):
+        cases += measurement_cases(model, meas_path, first_epoch)
+    cases += corner_cases(model)
+    report = os.path.join(folder, "check.txt")
+    with open(report, "w") as handle:
+        handle.write(f"{len(records)} records expected\n")
+        for where, name, mine, theirs in cases:
+            handle.write(f"{where} {name}: expected {mine}, seen {theirs}\n")
+    print(f"check: {len(records)} records expected, {len(cases)} differences (details in {report})")
+    for where, name, mine, theirs in cases[:30]:
+        print(f"  {where} {name}: expected {mine}, seen {theirs}")
+    return 1 if cases or not records else 0

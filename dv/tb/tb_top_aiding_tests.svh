@@ -1,0 +1,197 @@
+// Vector-tracking aiding tests of tb_top, included inside the module
+
+  localparam [39:0] DISC_RING_BASE = 40'h01_6000_0000;
+  localparam DISC_RING_SIZE = 64;
+  localparam DISC_ENTRY_BYTES = 16 * `CPG_DREC_BEATS;
+  localparam [15:0] REG_DISC_RECORDS = 16'h0444;
+
+  integer disc_file = 0;
+  integer disc_head = 0;
+  integer disc_seen = 0;
+  integer regs_file = 0;
+
+  task automatic open_disc_ring;
+    integer ring;
+    ring = integer'(`CPG_RING_DISC);
+    u_axil.write(ring_reg(ring, 0), DISC_RING_BASE[31:0]);
+    u_axil.write(ring_reg(ring, 1), 32'(DISC_RING_BASE[39:32]));
+    u_axil.write(ring_reg(ring, RING_SIZE), DISC_RING_SIZE);
+    u_axil.write(ring_reg(ring, RING_CTRL), 32'h1);
+    disc_head = 0;
+    disc_seen = 0;
+    if (disc_file == 0) disc_file = $fopen("disc.hex", "w");
+    if (disc_file == 0) fail("cannot write disc.hex");
+  endtask
+
+  // Copy every discriminator record the ring holds to disc.hex and hand the
+  // entries back
+  task automatic collect_disc_records;
+    logic [31:0] tail;
+    logic [39:0] entry;
+    integer      ring;
+    ring = integer'(`CPG_RING_DISC);
+    u_axil.read(ring_reg(ring, RING_TAIL), tail);
+    if (tail >= DISC_RING_SIZE) begin
+      fail($sformatf("ring %0d TAIL %0d outside a ring of %0d entries", ring, tail, DISC_RING_SIZE));
+      return;
+    end
+    if (tail == disc_head) return;
+    while (disc_head != tail) begin
+      entry = DISC_RING_BASE + 40'(disc_head) * 40'(DISC_ENTRY_BYTES);
+      for (integer beat = 0; beat < `CPG_DREC_BEATS; beat++)
+        $fwrite(disc_file, "%032h%s", u_mem.peek(entry + 40'(16 * beat)),
+                beat == `CPG_DREC_BEATS - 1 ? "\n" : " ");
+      disc_head = (disc_head + 1) % DISC_RING_SIZE;
+      disc_seen++;
+    end
+    $fflush(disc_file);
+    u_axil.write(ring_reg(ring, RING_HEAD), disc_head);
+  endtask
+
+  task automatic collect_both;
+    collect_records();
+    collect_disc_records();
+  endtask
+
+  // Wait for an L1 block while both rings are emptied. Coming to the block
+  // late would move the step next to a dump, where the model cannot say
+  // which of the two the design takes first.
+  task automatic wait_block(input longint block);
+    logic [31:0] value;
+    bit          first;
+    first = 1'b1;
+    forever begin
+      u_axil.read(REG_BLOCK_L1, value);
+      if (longint'(value) >= block) begin
+        if (longint'(value) > block && first)
+          fail($sformatf("step for L1 block %0d reached only in block %0d", block, value));
+        return;
+      end
+      first = 1'b0;
+      if (core_cycles > max_cycles - 20000) begin
+        fail($sformatf("L1 block %0d not reached, BLOCK_L1 %0d", block, value));
+        return;
+      end
+      collect_both();
+      wait_core(500);
+    end
+  endtask
+
+  task automatic wait_collecting(input integer cycles);
+    longint deadline;
+    deadline = core_cycles + longint'(cycles);
+    while (core_cycles < deadline) begin
+      wait_core(2000);
+      collect_both();
+    end
+  endtask
+
+  // The timed steps the model wrote: the run_script lines, and
+  //   B block           wait for the L1 block
+  //   P cycles          wait, with both rings emptied
+  //   S addr data       a write that must answer SLVERR
+  //   L addr tag        read a register and log it for the model
+  task automatic run_steps(input string path);
+    integer      file;
+    integer      got;
+    string       line;
+    string       tag;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [39:0] memory_addr;
+    logic [127:0] beat;
+    longint      block;
+    integer      cycles;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(line, file) > 0) begin
+      if (line.len() < 2) continue;
+      got = 0;
+      case (line.getc(0))
+        "B": begin
+          got = $sscanf(line, "B %d", block) + 1;
+          if (got == 2) wait_block(block);
+        end
+        "P": begin
+          got = $sscanf(line, "P %d", cycles) + 1;
+          if (got == 2) wait_collecting(cycles);
+        end
+        "W": begin
+          got = $sscanf(line, "W %h %h", addr, data);
+          if (got == 2) u_axil.write(addr, data);
+        end
+        "S": begin
+          got = $sscanf(line, "S %h %h", addr, data);
+          if (got == 2) u_axil.write(addr, data, SLVERR);
+        end
+        "R": begin
+          got = $sscanf(line, "R %h %h %h", addr, data, mask) - 1;
+          if (got == 2) u_axil.read_check(addr, data, mask);
+        end
+        "L": begin
+          got = $sscanf(line, "L %h %s", addr, tag);
+          if (got == 2) begin
+            u_axil.read(addr, data);
+            $fdisplay(regs_file, "%s %08h", tag, data);
+          end
+        end
+        "M": begin
+          got = $sscanf(line, "M %h %h", memory_addr, beat);
+          if (got == 2) u_mem.poke(memory_addr, beat);
+        end
+        "#": got = 2;
+        default: got = 0;
+      endcase
+      if (got != 2) fail($sformatf("%s: cannot read '%s'", path, line));
+    end
+    $fclose(file);
+  endtask
+
+  // Channels started from the truth with their staged aiding words, then the
+  // model's timed AIDING, START, STOP and register steps. Ring 132 and the
+  // measurement ring are emptied throughout, and the model compares both and
+  // the registers read on the way.
+  task automatic test_aiding(input string scenario);
+    logic   [31:0] block;
+    logic   [31:0] written;
+    longint        start_block;
+
+    run_model($sformatf("scenario --name aiding_%s --build %s --out .", scenario, L5_EN ? "l1l5" : "l1"));
+    u_l1.open_file("band_l1.hex");
+    if (L5_EN) u_l5.open_file("band_l5.hex");
+    regs_file = $fopen("regs.log", "w");
+    if (regs_file == 0) fail("cannot write regs.log");
+    if (total_errors() != 0) finish();
+
+    power_on();
+    run_script("setup.txt");
+    wait_core(16);
+    u_axil.read(REG_EPOCH_NUMBER, first_epoch);
+    open_measurement_ring();
+    open_disc_ring();
+    u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    u_axil.read(REG_BLOCK_L1, block);
+    start_block = longint'(block) + 4;
+    run_model($sformatf("aiding-start --dir . --block %0d", start_block));
+    run_script("start.txt");
+
+    mark_rate("run");
+    run_steps("run.txt");
+    mark_rate("end");
+    collect_both();
+    u_axil.read(REG_DISC_RECORDS, written);
+    if (written != disc_seen)
+      fail($sformatf("RECORDS %0d, %0d records found in ring %0d", written, disc_seen, `CPG_RING_DISC));
+    $fclose(records_file);
+    $fclose(disc_file);
+    $fclose(regs_file);
+    $display("%t %0d discriminator and %0d measurement records collected up to count %0d", $realtime, disc_seen,
+             records_seen, u_l1.count);
+    run_model($sformatf({"aiding-check --dir . --block %0d --disc disc.hex --meas records.hex --regs regs.log",
+                         " --first-epoch %0d"}, start_block, first_epoch));
+    finish();
+  endtask
