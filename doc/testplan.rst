@@ -678,6 +678,108 @@ These figures were measured with ``make test TESTS=top_bias_zero_l1l5`` (the
 ``test-bias`` row run on its own, 8 min 19 s), with all 202 records bit for bit.
 ``top_bias_zero_l1`` was not run.
 
+Vector-tracking aiding
+~~~~~~~~~~~~~~~~~~~~~~
+
+The aiding tests start their channels from the truth with a staged aiding
+word, as the tracking tests do, and then work through a list of timed steps
+that the model writes together with the START script (model command
+``aiding-start``). The steps are AIDING, START and STOP commands, steering
+segments written behind a prediction ring's ``TAIL``, a write of a loop
+register, and register reads that the testbench logs for the model. Each step
+waits for an L1 block that the model has chosen so that no channel closes a
+dump from three blocks before to two blocks after it. The loop and the channel
+unit then see the step between two dumps of every channel, and the model knows
+which integrations come before it. A step reached a block late fails the run.
+The scenarios put every code epoch half a millisecond after a whole
+millisecond, which leaves most blocks free for steps.
+
+While it waits, the testbench empties ring 132 (64 entries at
+``0x01_6000_0000``) and the measurement ring, and at the end it checks
+``RECORDS`` against the number of records it found. The model command
+``aiding-check`` runs the model through the same steps and compares:
+
+* every discriminator record of every channel, field by field and in order per
+  channel, with the unused bits and words 26 to 31 at 0;
+* ``COUNT`` of every record against the truth's code epoch, within one tracking
+  sample plus 0.05 chip;
+* every logged register under its mask;
+* the measurement records up to the STOP, in the tests that say so below;
+* the case the scenario is built for, in the model's own run, so that a
+  scenario that no longer shows it fails.
+
+The model keeps per channel the word in force and one pending word with its
+block, and applies the channel unit's state changes and its LOST rule to the
+loop. A flush removes from the channel's segments those that switch at or
+after the command's block and have not been applied.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 34 10
+
+   * - Test
+     - What it does
+     - Cover points
+     - Finding
+   * - ``top_aiding_records``
+     - L1 channels 0 and 2 (and L5 channel 24 in the L1/L5 build) start with
+       ``RECORD`` set, channel 1 without. Every channel is stopped after
+       about 4 ms.
+     - Records from the first integration of the run on, equal to the model,
+       none from channel 1; ``COUNT`` against the truth; a staged word with
+       ``CARRIER`` = 3 answers SLVERR and leaves the register at 0; the loop's
+       ``AIDING``, ``STATUS`` and the channel's ``STATUS`` after the START,
+       and ``AIDING`` 0 after the STOP; ``RECORDS``, ``RECORDS_LOST`` at 0 and
+       the RECORD interrupt; measurement records bit for bit.
+     -
+   * - ``top_aiding_switch``
+     - Every channel has four orbital segments queued at the take-over, one
+       switching two blocks before the AIDING's block and three after it.
+       Channel 0 goes to ``CODE`` 1 and ``CARRIER`` 2 with FLUSH and writes
+       two steering segments behind ``TAIL``, then goes back to scalar with
+       FLUSH, which removes its second steering segment. Channel 1 gets an
+       AIDING for a later block that a second AIDING (``CODE`` 1,
+       ``CARRIER`` 1) replaces, without FLUSH, so its orbital segments still
+       switch, and it returns through ``CODE`` 1 alone. L5 channel 24 goes to
+       ``CARRIER`` 2 with FLUSH, then to ``CODE`` 1, then back with FLUSH.
+       About 10 ms.
+     - The new word on the first integration whose last dump is in the block,
+       each way; the gating bits and the offset part of every record; ``R_o``
+       not 0 at the take-over (checked in the model run); ``RESULT`` 0x104,
+       ``LAST_BLOCK`` and the pending word in the loop's ``AIDING``; the
+       measurement records, which show the NCO with the kept and the removed
+       segments.
+     - V1, V3
+   * - ``top_aiding_restart``
+     - Every channel goes to ``CODE`` 1 and ``CARRIER`` 2. Then an AIDING
+       (``CODE`` 1, ``CARRIER`` 1) for a block 16 L1 blocks ahead is pending
+       when a START with a scalar staged word restarts the channel as run 2
+       before that block.
+     - The pending word cleared by the START (loop ``AIDING``), run 2 with
+       word 0x8 in every integration, also past the pending block; the
+       records of run 1 up to the START; channel and loop ``STATUS`` and
+       ``LSTAT`` 0 after the START.
+     - V5
+   * - ``top_aiding_weak``
+     - Channel 0 (and 24) is held with ``CARRIER`` 2 and an assistance stream
+       unrelated to the data (one symbol a code period, pattern 0 1 1 0 0 1),
+       with ``MM_WINDOW`` 8 and ``MM_THRESH`` 0. Channel 1 tracks in scalar
+       mode. After about 4 ms ``CL_THRESH`` is raised to 0xFFFF, so code lock
+       drops after ``LOCK_OUT`` (3) integrations and every channel reports
+       LOST.
+     - Sticky ``MISMATCH``, ``MISMATCHES`` and the WIPE_MISMATCH interrupt
+       without wipe fallback (no ``COSTAS`` bit in any record); ``LOST`` in
+       ``LSTAT`` while the channel stays in TRACKING with reason COMMAND and
+       ``chan_enable`` set; scalar channel 1 goes to LOST with ``LOSSES`` 1
+       and its records stop.
+     - V4
+
+``top_aiding_weak`` runs its channel at 40 dB-Hz and makes the mismatches with
+a wrong stream and the LOST indication with ``CL_THRESH``, because a channel at
+the C/N0 of the finding trips both detectors by chance only over seconds of
+signal. The aiding tests are not in the coverage list. Each runs 4 to 10 ms of
+signal, several minutes of coverage simulation per millisecond.
+
 Simulation rate
 ---------------
 
