@@ -723,10 +723,14 @@ after the command's block and have not been applied.
      - Finding
    * - ``top_aiding_records``
      - L1 channels 0 and 2 (and L5 channel 24 in the L1/L5 build) start with
-       ``RECORD`` set, channel 1 without. Every channel is stopped after
-       about 4 ms.
+       ``RECORD`` set, channel 1 without. Ring 132 has one entry more than
+       there are recording channels, and the testbench leaves it alone for
+       2.5 ms, so after the first millisecond every record is refused. Every
+       channel is stopped after about 7 ms.
      - Records from the first integration of the run on, equal to the model,
-       none from channel 1; ``COUNT`` against the truth; a staged word with
+       none from channel 1; the refused records counted in ``RECORDS_LOST``
+       and in the ``LOST`` field of each channel's next record; ``COUNT``
+       against the truth; a staged word with
        ``CARRIER`` = 3 answers SLVERR and leaves the register at 0; the loop's
        ``AIDING``, ``STATUS`` and the channel's ``STATUS`` after the START,
        and ``AIDING`` 0 after the STOP; ``RECORDS``, ``RECORDS_LOST`` at 0 and

@@ -1,24 +1,31 @@
 // Vector-tracking aiding tests of tb_top, included inside the module
 
-  localparam [39:0] DISC_RING_BASE = 40'h01_6000_0000;
-  localparam DISC_RING_SIZE = 64;
   localparam DISC_ENTRY_BYTES = 16 * `CPG_DREC_BEATS;
   localparam [15:0] REG_DISC_RECORDS = 16'h0444;
 
+  // The model's START script sets up ring 132, and the testbench reads its
+  // base and size back
+  logic [39:0] disc_base = 0;
+  logic [31:0] disc_size = 0;
   integer disc_file = 0;
   integer disc_head = 0;
   integer disc_seen = 0;
+  bit     disc_hold = 1'b0;
   integer regs_file = 0;
 
-  task automatic open_disc_ring;
-    integer ring;
+  task automatic find_disc_ring;
+    integer      ring;
+    logic [31:0] value;
     ring = integer'(`CPG_RING_DISC);
-    u_axil.write(ring_reg(ring, 0), DISC_RING_BASE[31:0]);
-    u_axil.write(ring_reg(ring, 1), 32'(DISC_RING_BASE[39:32]));
-    u_axil.write(ring_reg(ring, RING_SIZE), DISC_RING_SIZE);
-    u_axil.write(ring_reg(ring, RING_CTRL), 32'h1);
-    disc_head = 0;
+    u_axil.read(ring_reg(ring, 0), value);
+    disc_base[31:0] = value;
+    u_axil.read(ring_reg(ring, 1), value);
+    disc_base[39:32] = value[7:0];
+    u_axil.read(ring_reg(ring, RING_SIZE), disc_size);
+    u_axil.read(ring_reg(ring, RING_HEAD), value);
+    disc_head = integer'(value);
     disc_seen = 0;
+    if (disc_size < 2) fail($sformatf("ring %0d has %0d entries", ring, disc_size));
     if (disc_file == 0) disc_file = $fopen("disc.hex", "w");
     if (disc_file == 0) fail("cannot write disc.hex");
   endtask
@@ -29,19 +36,20 @@
     logic [31:0] tail;
     logic [39:0] entry;
     integer      ring;
+    if (disc_hold || disc_size < 2) return;
     ring = integer'(`CPG_RING_DISC);
     u_axil.read(ring_reg(ring, RING_TAIL), tail);
-    if (tail >= DISC_RING_SIZE) begin
-      fail($sformatf("ring %0d TAIL %0d outside a ring of %0d entries", ring, tail, DISC_RING_SIZE));
+    if (tail >= disc_size) begin
+      fail($sformatf("ring %0d TAIL %0d outside a ring of %0d entries", ring, tail, disc_size));
       return;
     end
     if (tail == disc_head) return;
     while (disc_head != tail) begin
-      entry = DISC_RING_BASE + 40'(disc_head) * 40'(DISC_ENTRY_BYTES);
+      entry = disc_base + 40'(disc_head) * 40'(DISC_ENTRY_BYTES);
       for (integer beat = 0; beat < `CPG_DREC_BEATS; beat++)
         $fwrite(disc_file, "%032h%s", u_mem.peek(entry + 40'(16 * beat)),
                 beat == `CPG_DREC_BEATS - 1 ? "\n" : " ");
-      disc_head = (disc_head + 1) % DISC_RING_SIZE;
+      disc_head = (disc_head + 1) % integer'(disc_size);
       disc_seen++;
     end
     $fflush(disc_file);
@@ -89,6 +97,7 @@
   // The timed steps the model wrote: the run_script lines, and
   //   B block           wait for the L1 block
   //   P cycles          wait, with both rings emptied
+  //   H 1, H 0          empty ring 132 and then leave it alone, or go on emptying it
   //   S addr data       a write that must answer SLVERR
   //   L addr tag        read a register and log it for the model
   task automatic run_steps(input string path);
@@ -119,6 +128,14 @@
         "P": begin
           got = $sscanf(line, "P %d", cycles) + 1;
           if (got == 2) wait_collecting(cycles);
+        end
+        "H": begin
+          got = $sscanf(line, "H %d", cycles) + 1;
+          if (got == 2) begin
+            disc_hold = 1'b0;
+            collect_disc_records();
+            disc_hold = cycles != 0;
+          end
         end
         "W": begin
           got = $sscanf(line, "W %h %h", addr, data);
@@ -172,12 +189,12 @@
     wait_core(16);
     u_axil.read(REG_EPOCH_NUMBER, first_epoch);
     open_measurement_ring();
-    open_disc_ring();
     u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
     u_axil.read(REG_BLOCK_L1, block);
     start_block = longint'(block) + 4;
     run_model($sformatf("aiding-start --dir . --block %0d", start_block));
     run_script("start.txt");
+    find_disc_ring();
 
     mark_rate("run");
     run_steps("run.txt");

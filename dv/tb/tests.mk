@@ -496,14 +496,14 @@ top_reset_x_l1l5_SEED := 82
 TESTS += top_aiding_records_l1
 top_aiding_records_l1_FILES := dv/tb/files_l1.f
 top_aiding_records_l1_TOP := tb_top
-top_aiding_records_l1_ARGS := +test=aiding_records +reset_sync_edges=2 +max_cycles=4000000
+top_aiding_records_l1_ARGS := +test=aiding_records +reset_sync_edges=2 +max_cycles=5000000
 top_aiding_records_l1_SEED := 141
 top_aiding_records_l1_TIMEOUT := 1200
 
 TESTS += top_aiding_records_l1l5
 top_aiding_records_l1l5_FILES := dv/tb/files_l1l5.f
 top_aiding_records_l1l5_TOP := tb_top
-top_aiding_records_l1l5_ARGS := +test=aiding_records +reset_sync_edges=2 +max_cycles=4000000
+top_aiding_records_l1l5_ARGS := +test=aiding_records +reset_sync_edges=2 +max_cycles=5000000
 top_aiding_records_l1l5_SEED := 142
 top_aiding_records_l1l5_TIMEOUT := 1200
 

@@ -15,6 +15,8 @@ from .topcorner import ASSIST_RING_BASE, ASSIST_RING_SIZE, ASSIST_WORDS, loop_gl
 from .tracker import STATE_IDLE, ChannelControl, TrackedChannel
 
 DISC_RING_BASE = 0x01_6000_0000
+DISC_RING_SIZE = 64
+LOST_LIMIT = (1 << DEFS["DREC_LOST_W"]) - 1
 PRED_RING_BASE = 0x02_0000_0000
 PRED_RING_SIZE = 16
 
@@ -73,8 +75,12 @@ def aiding_spec(name, build, seed=None, length_ms=None):
     if name == "aiding_records":
         channels = [0, 1, 2] + ([24] if l5 else [])
         words = {0: 0x8, 1: 0x0, 2: 0x8, 24: 0x8}
-        milliseconds = 6
-        corner = dict(measure=True)
+        milliseconds = 9
+        # the ring holds exactly one record of every recording channel, so
+        # while the testbench holds it the same records are refused whatever
+        # order the channels' records of one millisecond come in
+        recording = [channel for channel in channels if words[channel] & AID_RECORD]
+        corner = dict(measure=True, disc_ring_size=len(recording) + 1)
     elif name == "aiding_switch":
         channels = [0, 1] + ([24] if l5 else [])
         words = {channel: 0x8 for channel in channels}
@@ -83,7 +89,7 @@ def aiding_spec(name, build, seed=None, length_ms=None):
     elif name == "aiding_restart":
         channels = [0] + ([24] if l5 else [])
         words = {channel: 0x8 for channel in channels}
-        milliseconds = 9
+        milliseconds = 10
         corner = {}
     elif name == "aiding_weak":
         channels = [0, 1] + ([24] if l5 else [])
@@ -193,7 +199,12 @@ def make_plan(spec, scenario, start_block):
         planner.add(block, "slverr", channel_base(1) + 0x6C, 0x6)
         planner.add(block, "check", channel_base(1) + 0x6C, 0x0, 0xF)
         planner.reads(block, ("aiding", "loop_status", "chan_status"))
-        planner.stop_all(planner.quiet(start + 80))
+        hold = planner.quiet(start + 50)
+        planner.add(hold, "hold", True)
+        release = planner.quiet(hold + 50)
+        planner.add(release, "hold", False)
+        planner.reads(release, ("records", "records_lost"))
+        planner.stop_all(planner.quiet(release + 50))
     elif kind == "aiding_switch":
         first = planner.quiet(start + 50)
         second = planner.quiet(first + 66)
@@ -232,7 +243,7 @@ def make_plan(spec, scenario, start_block):
         first = planner.quiet(start + 30)
         second = planner.quiet(first + 46)
         restart = planner.quiet(second + 6)
-        last = planner.quiet(restart + 56)
+        last = planner.quiet(restart + 80)
         pending = restart + 16
         for channel in planner.channels():
             planner.aiding(first, channel, 0xD, first + 6)
@@ -298,6 +309,12 @@ def write_scripts(folder, start_block):
     words = {int(channel): word for channel, word in spec.corner["words"].items()}
 
     script = Script()
+    ring = 0x1000 + 32 * DEFS["RING_DISC"]
+    script.comment("discriminator record ring")
+    script.write(ring + 0x00, DISC_RING_BASE)
+    script.write(ring + 0x04, DISC_RING_BASE >> 32)
+    script.write(ring + 0x08, spec.corner.get("disc_ring_size", DISC_RING_SIZE))
+    script.write(ring + 0x14, 1)
     tails = {}
     for index, item in enumerate(spec.satellites):
         channel = item.channel
@@ -362,6 +379,8 @@ def write_scripts(folder, start_block):
             run.check(step[1], step[2], step[3])
         elif kind == "pause":
             run.lines.append(f"P {step[1]}")
+        elif kind == "hold":
+            run.lines.append(f"H {int(step[1])}")
         elif kind == "read":
             _, tag, channel = step
             run.lines.append(f"L {read_address(tag, channel):04x} {tag_name(tag, channel)}")
@@ -409,6 +428,13 @@ class ModelRun:
         self.runs = {}
         self.expected_reads = []
         self.mailbox = {}
+        # ring 132 entries left while the testbench holds the ring, loss counts
+        # by channel, and records by channel that reached the ring or not
+        self.room = None
+        self.losses = {}
+        self.written = []
+        self.dropped = []
+        self.formed = {}
         for index, item in enumerate(self.spec.satellites):
             run = Run(self.scenario, self.spec, index, band_block(item.band, start_block), 1,
                       self.words[item.channel], self.configs[item.channel], self.symbols.get(item.channel),
@@ -471,6 +497,8 @@ class ModelRun:
             run.end_block = target_block
         elif kind == "global":
             setattr(self.globals, step[3], step[2])
+        elif kind == "hold":
+            self.room = self.spec.corner.get("disc_ring_size", DISC_RING_SIZE) - 1 if step[1] else None
         elif kind == "read":
             _, tag, channel = step
             mask = MASKS[tag]
@@ -503,9 +531,9 @@ class ModelRun:
         if tag == "losses":
             return sum(run.control.losses for run in every)
         if tag == "records":
-            return sum(len(run.loop.records) for run in every)
+            return len(self.written)
         if tag == "records_lost":
-            return 0
+            return len(self.dropped)
         if tag == "irq":
             value = 0
             if any(run.loop.detections for run in every):
@@ -540,13 +568,26 @@ class ModelRun:
         valid = self.scenario.block_valid(band, block)
         for run in members:
             run.tracked.process(block, samples_i, samples_q, valid, epochs)
+            self.ring(run)
+
+    def ring(self, run):
+        """Loss counts and the ring for the records a run formed since the last call."""
+        channel = run.loop.channel
+        first = self.formed.get(id(run), 0)
+        for record in run.loop.records[first:]:
+            record.lost = self.losses.get(channel, 0)
+            self.losses[channel] = 0
+            if self.room == 0:
+                self.losses[channel] = min(LOST_LIMIT, self.losses[channel] + 1 + record.lost)
+                self.dropped.append(record)
+                continue
+            if self.room is not None:
+                self.room -= 1
+            self.written.append(record)
+        self.formed[id(run)] = len(run.loop.records)
 
     def records(self):
-        result = []
-        for channel, runs in sorted(self.runs.items()):
-            for run in runs:
-                result += run.loop.records
-        return result
+        return list(self.written)
 
 
 # ---------------------------------------------------------------------------
@@ -705,6 +746,12 @@ def corner_cases(model):
             cases.append(("channel 0", "segments flushed", 4, len(model.runs[0][0].flushed)))
         if model.runs[1][0].flushed:
             cases.append(("channel 1", "segments flushed", 0, len(model.runs[1][0].flushed)))
+    if kind == "aiding_records":
+        carried = [record for record in model.written if record.lost]
+        notes.append(f"{len(model.dropped)} records refused while the ring was held, LOST carried by "
+                     f"{len(carried)} records ({sorted({record.lost for record in carried})})")
+        if not model.dropped or len(carried) != len({record.channel for record in model.dropped}):
+            cases.append(("ring 132", "records refused and carried", "some, and one carrier a channel", notes[-1]))
     if kind == "aiding_restart":
         for channel, runs in model.runs.items():
             first = {record.aiding for record in runs[0].loop.records}
