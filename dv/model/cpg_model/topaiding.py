@@ -328,8 +328,11 @@ def write_scripts(folder, start_block):
     script.save(os.path.join(folder, "start.txt"))
 
     run = Script()
+    waited = None
     for block, step in steps:
-        run.lines.append(f"B {block}")
+        if block != waited:
+            run.lines.append(f"B {block}")
+            waited = block
         kind = step[0]
         if kind == "aiding":
             _, channel, word, target_block, flush = step
