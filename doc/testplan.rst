@@ -691,8 +691,9 @@ waits for an L1 block that the model has chosen so that no channel closes a
 dump from three blocks before to two blocks after it. The loop and the channel
 unit then see the step between two dumps of every channel, and the model knows
 which integrations come before it. A step reached a block late fails the run.
-The scenarios put every code epoch half a millisecond after a whole
-millisecond, which leaves most blocks free for steps.
+The scenarios put the code epochs of all channels at the same point of the
+millisecond, in the middle of an L1 block, which leaves most blocks free for
+steps.
 
 While it waits, the testbench empties ring 132 (64 entries at
 ``0x01_6000_0000``) and the measurement ring, and at the end it checks
