@@ -542,14 +542,13 @@ class LoopChannel:
         self.statuses.append(status)
 
         if word & AID_RECORD:
-            offset = getattr(dump, "offset_part", (0, 0, 0))
             self.records.append(DiscRecord(
                 channel=self.channel, run=self.run, seq=self.sequence, aiding=word, gate_pll=pll, gate_fll=fll,
                 gate_dll=dll, fe_valid=freq_valid, int_len=config.length, mode=self.mode, wiped=wiped, lost=0,
                 lstat=status.word(), block=dump.block, count=getattr(dump, "count", 0), period=end_period,
                 phi=phi, fe=freq_error, disc_code=code_error, prompt_i=prompt[0], prompt_q=prompt[1],
-                noise=self.power[1], dfreq=dfreq, drate=drate, dcode=dcode, freq_o=offset[0], rate_o=offset[1],
-                code_dll=offset[2]))
+                noise=self.power[1], dfreq=dfreq, drate=drate, dcode=dcode, freq_o=dump.freq_o,
+                rate_o=dump.rate_o, code_dll=dump.code_dll))
         return correction
 
     def aiding(self, word, block):

@@ -144,12 +144,10 @@ class TrackedChannel:
             flags |= flag("SEG_LATE")
         sums = [(int(wrap_signed(sign * int(self.open[tap, 0]), ACC_W)),
                  int(wrap_signed(sign * int(self.open[tap, 1]), ACC_W))) for tap in range(NUM_TAPS)]
+        offset, _ = self.nco.state_at(epoch_sample)
         dump = Dump(channel=self.channel_id, run=self.schedule.run, period=state.period,
-                    index=epoch_sample, sums=sums, flags=flags)
-
-        # offset part at the closing epoch, as the dump carries it to the loop
-        closing, _ = self.nco.state_at(epoch_sample)
-        dump.offset_part = (closing.freq_o, closing.rate_o, closing.code_dll)
+                    index=epoch_sample, sums=sums, flags=flags, freq_o=offset.freq_o, rate_o=offset.rate_o,
+                    code_dll=offset.code_dll)
         dump.count = 2 * epoch_sample if self.target.band == 0 else epoch_sample
 
         self.dumps.append(dump)
