@@ -35,10 +35,13 @@ CMD_FLUSH = 1 << 5
 # channel only if no dump is near, so every step is placed where no channel
 # closes a dump from QUIET_BEFORE L1 blocks before to QUIET_AFTER blocks after
 # the block the testbench waits for. The scenarios put every code epoch at the
-# same place in the millisecond, which leaves most blocks free.
+# same place in the millisecond, which leaves most blocks free. EPOCH_COUNT
+# puts that place at sample 450 of an L1 block and 900 of an L5 block. Code
+# epochs come 40 counts earlier in the block every millisecond, so both stay
+# well inside their blocks for the length of a run.
 QUIET_BEFORE = 3
 QUIET_AFTER = 2
-EPOCH_COUNT = 8192 + 20460 + 1024
+EPOCH_COUNT = 14 * 2048 + 900
 
 # Register read masks by tag
 MASKS = {"aiding": 0x1FF, "chan_status": 0x0100FF77, "loop_status": 0x0200FF07, "lstat": 0xFFFFFFFF,
@@ -124,15 +127,13 @@ def truth_segment(scenario, index, sample, error_hz=0.0):
                    jerk=state.jerk, code=state.code_seg)
 
 
-def epoch_blocks(scenario, start_block, last_block):
-    """L1 blocks in which a channel closes a dump, from the truth code phase."""
-    busy = set()
-    for satellite in scenario.satellites:
-        counts = 2048 * np.arange(start_block, last_block + 2, dtype=np.float64)
-        periods = np.floor(satellite.chips(counts) / satellite.length)
-        for number in np.nonzero(np.diff(periods))[0]:
-            busy.add(start_block + int(number))
-    return busy
+def dump_blocks(satellite, start_block, last_block):
+    """Blocks of the satellite's band in which a channel on it closes a dump, from the truth code phase."""
+    scale = scale_of(satellite.band)
+    first, last = band_block(satellite.band, start_block), band_block(satellite.band, last_block + 2)
+    counts = scale * BLOCK * np.arange(first, last, dtype=np.float64)
+    periods = np.floor(satellite.chips(counts) / satellite.length)
+    return [first + int(number) for number in np.nonzero(np.diff(periods))[0]]
 
 
 class Planner:
@@ -142,7 +143,12 @@ class Planner:
         self.spec = spec
         self.scenario = scenario
         self.start_block = start_block
-        self.busy = epoch_blocks(scenario, start_block, start_block + 2 * spec.counts // 4096)
+        last = start_block + spec.counts // 2048
+        self.dumps = {item.channel: dump_blocks(satellite, start_block, last)
+                      for item, satellite in zip(spec.satellites, scenario.satellites)}
+        self.busy = set()
+        for item in spec.satellites:
+            self.busy |= {block // (2 // scale_of(item.band)) for block in self.dumps[item.channel]}
         self.steps = []
 
     def quiet(self, block):
@@ -162,8 +168,14 @@ class Planner:
     def band(self, channel):
         return self.spec.satellites[self.index_of(channel)].band
 
-    def aiding(self, block, channel, word, l1_target, flush=False):
-        self.add(block, "aiding", channel, word, band_block(self.band(channel), l1_target), flush)
+    def dump_block(self, channel, l1_block):
+        """The first block of the channel's band at or after an L1 block where it closes a dump."""
+        first = band_block(self.band(channel), l1_block)
+        return min(block for block in self.dumps[channel] if block >= first)
+
+    def aiding(self, block, channel, word, target, flush=False):
+        """AIDING issued in an L1 block for a block of the channel's band."""
+        self.add(block, "aiding", channel, word, target, flush)
 
     def reads(self, block, tags, channels=None):
         for tag in tags:
@@ -180,9 +192,8 @@ class Planner:
         self.reads(block, ("aiding", "chan_status", "records", "records_lost", "irq"))
 
 
-def orbital_switches(band, take_over):
-    """Four segments queued at the take-over: one before its block and three after."""
-    first = band_block(band, take_over)
+def orbital_switches(band, first):
+    """Four segments queued at a take-over in a block of the band: one before it and three after."""
     step = band_block(band, 1)
     return [(BLOCK * (first - 2 * step) + 311, 2.0), (BLOCK * (first + 12 * step) + 517, -1.5),
             (BLOCK * (first + 30 * step), 1.0), (BLOCK * (first + 55 * step) + 1023, -2.5)]
@@ -206,37 +217,41 @@ def make_plan(spec, scenario, start_block):
         planner.reads(release, ("records", "records_lost"))
         planner.stop_all(planner.quiet(release + 50))
     elif kind == "aiding_switch":
+        # The take-over is in the block of a dump, so that dump's integration
+        # is the first with the new word. The way back is in the block after
+        # a dump, so that dump's integration is the last with the old word.
         first = planner.quiet(start + 50)
         second = planner.quiet(first + 66)
         third = planner.quiet(second + 36)
         last = planner.quiet(third + 36)
-        take_over, back, scalar = first + 6, second + 6, third + 6
+        take_over = {channel: planner.dump_block(channel, first + 3) for channel in planner.channels()}
+        back = {channel: planner.dump_block(channel, second + 3) + 1 for channel in planner.channels()}
+        scalar = {channel: planner.dump_block(channel, third + 3) for channel in planner.channels()}
         for channel in planner.channels():
-            band = planner.band(channel)
-            orbitals[channel] = [(sample, error) for sample, error in orbital_switches(band, take_over)]
+            orbitals[channel] = orbital_switches(planner.band(channel), take_over[channel])
 
         # scalar to external, channel 0 code and carrier with FLUSH, channel 1
         # code and aided carrier without (its first command replaced), the L5
         # channel carrier only with FLUSH
-        planner.aiding(first, 0, 0xD, take_over, flush=True)
-        planner.add(first, "segments", 0, [(BLOCK * (take_over + 4), 0.0), (BLOCK * (back + 10) + 100, 0.5)])
-        planner.aiding(first, 1, 0xD, take_over + 20)
-        planner.aiding(first, 1, 0xB, take_over)
-        planner.add(first, "segments", 1, [(BLOCK * (take_over + 70), 0.0)])
+        planner.aiding(first, 0, 0xD, take_over[0], flush=True)
+        planner.add(first, "segments", 0, [(BLOCK * (take_over[0] + 4), 0.0), (BLOCK * (back[0] + 10) + 100, 0.5)])
+        planner.aiding(first, 1, 0xD, take_over[1] + 20)
+        planner.aiding(first, 1, 0xB, take_over[1])
+        planner.add(first, "segments", 1, [(BLOCK * (take_over[1] + 70), 0.0)])
         if 24 in planner.channels():
-            planner.aiding(first, 24, 0xC, take_over, flush=True)
-            planner.add(first, "segments", 24, [(BLOCK * band_block(planner.band(24), take_over + 4), 0.0)])
+            planner.aiding(first, 24, 0xC, take_over[24], flush=True)
+            planner.add(first, "segments", 24, [(BLOCK * (take_over[24] + 8), 0.0)])
         planner.reads(first, ("aiding",))
 
         # and back, in one or two steps
-        planner.aiding(second, 0, 0x8, back, flush=True)
-        planner.aiding(second, 1, 0x9, back)
+        planner.aiding(second, 0, 0x8, back[0], flush=True)
+        planner.aiding(second, 1, 0x9, back[1])
         if 24 in planner.channels():
-            planner.aiding(second, 24, 0x9, back)
+            planner.aiding(second, 24, 0x9, back[24])
         planner.reads(second, ("aiding", "lstat"))
-        planner.aiding(third, 1, 0x8, scalar)
+        planner.aiding(third, 1, 0x8, scalar[1])
         if 24 in planner.channels():
-            planner.aiding(third, 24, 0x8, scalar, flush=True)
+            planner.aiding(third, 24, 0x8, scalar[24], flush=True)
         planner.reads(third, ("aiding",))
         planner.stop_all(last)
     elif kind == "aiding_restart":
@@ -244,11 +259,13 @@ def make_plan(spec, scenario, start_block):
         second = planner.quiet(first + 46)
         restart = planner.quiet(second + 6)
         last = planner.quiet(restart + 80)
+        # the pending word's block holds the first dump of run 2 that closes
+        # an integration
         pending = restart + 16
         for channel in planner.channels():
-            planner.aiding(first, channel, 0xD, first + 6)
+            planner.aiding(first, channel, 0xD, planner.dump_block(channel, first + 3))
         for channel in planner.channels():
-            planner.aiding(second, channel, 0xB, pending)
+            planner.aiding(second, channel, 0xB, planner.dump_block(channel, restart + 10))
         planner.reads(second, ("aiding",))
         for channel in planner.channels():
             planner.add(restart, "start", channel, band_block(planner.band(channel), restart + 4), 0x8)
@@ -745,6 +762,19 @@ def corner_cases(model):
                     cases.append((f"channel {channel}", "R_o at the take-over", "not 0", 0))
             notes.append(f"channel {channel} words {[hex(word) for word in used]}, "
                          f"{len(run.flushed)} segments flushed")
+        # every AIDING that takes effect must meet a dump in its block or the block before
+        for block, step in model.steps:
+            if step[0] != "aiding" or (step[1] == 1 and step[2] == 0xD):
+                continue
+            _, channel, word, target, _ = step
+            records = model.runs[channel][0].loop.records
+            edge = [record for record in records if record.block in (target, target - 1)]
+            notes.append(f"channel {channel} AIDING {word:#x} at block {target}: "
+                         + ", ".join(f"block {record.block} word {record.aiding:#x}" for record in edge))
+            held = edge and (edge[0].aiding == word) == (edge[0].block == target)
+            if not held:
+                cases.append((f"channel {channel}", f"AIDING at block {target}", "a dump in that block or the one "
+                              "before, with the word as the rule says", notes[-1]))
         if len(model.runs[0][0].flushed) != 4:
             cases.append(("channel 0", "segments flushed", 4, len(model.runs[0][0].flushed)))
         if model.runs[1][0].flushed:
