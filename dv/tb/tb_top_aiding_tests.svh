@@ -1,70 +1,70 @@
 // Vector-tracking aiding tests of tb_top, included inside the module
 
-  localparam DISC_ENTRY_BYTES = 16 * `CPG_DREC_BEATS;
-  localparam [15:0] REG_DISC_RECORDS = 16'h0444;
+  localparam DREC_ENTRY_BYTES = 16 * `CPG_DREC_BEATS;
+  localparam [15:0] REG_RECORDS_WRITTEN = 16'h0444;
 
   // The model's START script sets up ring 132, and the testbench reads its
   // base and size back
-  logic [39:0] disc_base = 0;
-  logic [31:0] disc_size = 0;
-  integer disc_file = 0;
-  integer disc_head = 0;
-  integer disc_seen = 0;
-  bit     disc_hold = 1'b0;
-  integer regs_file = 0;
+  logic [39:0] drec_base = 0;
+  logic [31:0] drec_size = 0;
+  integer drec_file = 0;
+  integer drec_head = 0;
+  integer drec_seen = 0;
+  bit     drec_hold = 1'b0;
+  integer aiding_regs_file = 0;
 
-  task automatic find_disc_ring;
+  task automatic find_drec_ring;
     integer      ring;
     logic [31:0] value;
     ring = integer'(`CPG_RING_DISC);
     u_axil.read(ring_reg(ring, 0), value);
-    disc_base[31:0] = value;
+    drec_base[31:0] = value;
     u_axil.read(ring_reg(ring, 1), value);
-    disc_base[39:32] = value[7:0];
-    u_axil.read(ring_reg(ring, RING_SIZE), disc_size);
+    drec_base[39:32] = value[7:0];
+    u_axil.read(ring_reg(ring, RING_SIZE), drec_size);
     u_axil.read(ring_reg(ring, RING_HEAD), value);
-    disc_head = integer'(value);
-    disc_seen = 0;
-    if (disc_size < 2) fail($sformatf("ring %0d has %0d entries", ring, disc_size));
-    if (disc_file == 0) disc_file = $fopen("disc.hex", "w");
-    if (disc_file == 0) fail("cannot write disc.hex");
+    drec_head = integer'(value);
+    drec_seen = 0;
+    if (drec_size < 2) fail($sformatf("ring %0d has %0d entries", ring, drec_size));
+    if (drec_file == 0) drec_file = $fopen("disc.hex", "w");
+    if (drec_file == 0) fail("cannot write disc.hex");
   endtask
 
   // Copy every discriminator record the ring holds to disc.hex and hand the
   // entries back
-  task automatic collect_disc_records;
+  task automatic collect_drec_records;
     logic [31:0] tail;
     logic [39:0] entry;
     integer      ring;
-    if (disc_hold || disc_size < 2) return;
+    if (drec_hold || drec_size < 2) return;
     ring = integer'(`CPG_RING_DISC);
     u_axil.read(ring_reg(ring, RING_TAIL), tail);
-    if (tail >= disc_size) begin
-      fail($sformatf("ring %0d TAIL %0d outside a ring of %0d entries", ring, tail, disc_size));
+    if (tail >= drec_size) begin
+      fail($sformatf("ring %0d TAIL %0d outside a ring of %0d entries", ring, tail, drec_size));
       return;
     end
-    if (tail == disc_head) return;
-    while (disc_head != tail) begin
-      entry = disc_base + 40'(disc_head) * 40'(DISC_ENTRY_BYTES);
+    if (tail == drec_head) return;
+    while (drec_head != tail) begin
+      entry = drec_base + 40'(drec_head) * 40'(DREC_ENTRY_BYTES);
       for (integer beat = 0; beat < `CPG_DREC_BEATS; beat++)
-        $fwrite(disc_file, "%032h%s", u_mem.peek(entry + 40'(16 * beat)),
+        $fwrite(drec_file, "%032h%s", u_mem.peek(entry + 40'(16 * beat)),
                 beat == `CPG_DREC_BEATS - 1 ? "\n" : " ");
-      disc_head = (disc_head + 1) % integer'(disc_size);
-      disc_seen++;
+      drec_head = (drec_head + 1) % integer'(drec_size);
+      drec_seen++;
     end
-    $fflush(disc_file);
-    u_axil.write(ring_reg(ring, RING_HEAD), disc_head);
+    $fflush(drec_file);
+    u_axil.write(ring_reg(ring, RING_HEAD), drec_head);
   endtask
 
-  task automatic collect_both;
+  task automatic collect_rings;
     collect_records();
-    collect_disc_records();
+    collect_drec_records();
   endtask
 
   // Wait for an L1 block while both rings are emptied. Coming to the block
   // late would move the step next to a dump, where the model cannot say
   // which of the two the design takes first.
-  task automatic wait_block(input longint block);
+  task automatic wait_l1_block(input longint block);
     logic [31:0] value;
     bit          first;
     first = 1'b1;
@@ -80,17 +80,17 @@
         fail($sformatf("L1 block %0d not reached, BLOCK_L1 %0d", block, value));
         return;
       end
-      collect_both();
+      collect_rings();
       wait_core(500);
     end
   endtask
 
-  task automatic wait_collecting(input integer cycles);
+  task automatic wait_emptying(input integer cycles);
     longint deadline;
     deadline = core_cycles + longint'(cycles);
     while (core_cycles < deadline) begin
       wait_core(2000);
-      collect_both();
+      collect_rings();
     end
   endtask
 
@@ -100,7 +100,7 @@
   //   H 1, H 0          empty ring 132 and then leave it alone, or go on emptying it
   //   S addr data       a write that must answer SLVERR
   //   L addr tag        read a register and log it for the model
-  task automatic run_steps(input string path);
+  task automatic run_aiding_steps(input string path);
     integer      file;
     integer      got;
     string       line;
@@ -123,18 +123,18 @@
       case (line.getc(0))
         "B": begin
           got = $sscanf(line, "B %d", block) + 1;
-          if (got == 2) wait_block(block);
+          if (got == 2) wait_l1_block(block);
         end
         "P": begin
           got = $sscanf(line, "P %d", cycles) + 1;
-          if (got == 2) wait_collecting(cycles);
+          if (got == 2) wait_emptying(cycles);
         end
         "H": begin
           got = $sscanf(line, "H %d", cycles) + 1;
           if (got == 2) begin
-            disc_hold = 1'b0;
-            collect_disc_records();
-            disc_hold = cycles != 0;
+            drec_hold = 1'b0;
+            collect_drec_records();
+            drec_hold = cycles != 0;
           end
         end
         "W": begin
@@ -153,7 +153,7 @@
           got = $sscanf(line, "L %h %s", addr, tag);
           if (got == 2) begin
             u_axil.read(addr, data);
-            $fdisplay(regs_file, "%s %08h", tag, data);
+            $fdisplay(aiding_regs_file, "%s %08h", tag, data);
           end
         end
         "M": begin
@@ -180,8 +180,8 @@
     run_model($sformatf("scenario --name aiding_%s --build %s --out .", scenario, L5_EN ? "l1l5" : "l1"));
     u_l1.open_file("band_l1.hex");
     if (L5_EN) u_l5.open_file("band_l5.hex");
-    regs_file = $fopen("regs.log", "w");
-    if (regs_file == 0) fail("cannot write regs.log");
+    aiding_regs_file = $fopen("regs.log", "w");
+    if (aiding_regs_file == 0) fail("cannot write regs.log");
     if (total_errors() != 0) finish();
 
     power_on();
@@ -194,19 +194,19 @@
     start_block = longint'(block) + 4;
     run_model($sformatf("aiding-start --dir . --block %0d", start_block));
     run_script("start.txt");
-    find_disc_ring();
+    find_drec_ring();
 
     mark_rate("run");
-    run_steps("run.txt");
+    run_aiding_steps("run.txt");
     mark_rate("end");
-    collect_both();
-    u_axil.read(REG_DISC_RECORDS, written);
-    if (written != disc_seen)
-      fail($sformatf("RECORDS %0d, %0d records found in ring %0d", written, disc_seen, `CPG_RING_DISC));
+    collect_rings();
+    u_axil.read(REG_RECORDS_WRITTEN, written);
+    if (written != drec_seen)
+      fail($sformatf("RECORDS %0d, %0d records found in ring %0d", written, drec_seen, `CPG_RING_DISC));
     $fclose(records_file);
-    $fclose(disc_file);
-    $fclose(regs_file);
-    $display("%t %0d discriminator and %0d measurement records collected up to count %0d", $realtime, disc_seen,
+    $fclose(drec_file);
+    $fclose(aiding_regs_file);
+    $display("%t %0d discriminator and %0d measurement records collected up to count %0d", $realtime, drec_seen,
              records_seen, u_l1.count);
     run_model($sformatf({"aiding-check --dir . --block %0d --disc disc.hex --meas records.hex --regs regs.log",
                          " --first-epoch %0d"}, start_block, first_epoch));
