@@ -970,7 +970,9 @@ after the command's block and have not been applied.
        none from channel 1; the refused records counted in ``RECORDS_LOST``
        and in the ``LOST`` field of each channel's next record; ``COUNT``
        against the truth; a staged word with
-       ``CARRIER`` = 3 answers SLVERR and leaves the register at 0; the loop's
+       ``CARRIER`` = 3 answers SLVERR and leaves the register at 0; AIDING
+       refused with NOT_RUNNING on an idle channel (``RESULT`` 0x1C8) and
+       with START_LATE for a past block (0x118), the word unchanged; the loop's
        ``AIDING``, ``STATUS`` and the channel's ``STATUS`` after the START,
        and ``AIDING`` 0 after the STOP; ``RECORDS``, ``RECORDS_LOST`` at 0 and
        the RECORD interrupt; measurement records bit for bit.

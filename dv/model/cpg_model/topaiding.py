@@ -29,6 +29,7 @@ REG_IRQ_STATUS = 0x0010
 IRQ_WIPE_MISMATCH = 6
 
 CMD_START, CMD_STOP, CMD_AIDING = 1, 2, 4
+REFUSE_START_LATE, REFUSE_NOT_RUNNING = 1, 12
 CMD_FLUSH = 1 << 5
 
 # Loop and channel see a register access or command between two dumps of a
@@ -209,6 +210,8 @@ def make_plan(spec, scenario, start_block):
         block = planner.quiet(start + 20)
         planner.add(block, "slverr", channel_base(1) + 0x6C, 0x6)
         planner.add(block, "check", channel_base(1) + 0x6C, 0x0, 0xF)
+        planner.add(block, "refused", 3, 0xD, block + 4, REFUSE_NOT_RUNNING)
+        planner.add(block, "refused", 0, 0xD, block - 6, REFUSE_START_LATE)
         planner.reads(block, ("aiding", "loop_status", "chan_status"))
         hold = planner.quiet(start + 50)
         planner.add(hold, "hold", True)
@@ -360,6 +363,14 @@ def write_scripts(folder, start_block):
             run.write(base + 0x00, CMD_AIDING | (CMD_FLUSH if flush else 0))
             run.check(base + 0x60, 0x104, 0x1FF)
             run.check(base + 0x64, target_block)
+        elif kind == "refused":
+            _, channel, word, target_block, code = step
+            base = channel_base(channel)
+            run.comment(f"AIDING refused with code {code}")
+            run.write(base + 0x6C, word)
+            run.write(base + 0x04, target_block)
+            run.write(base + 0x00, CMD_AIDING)
+            run.check(base + 0x60, 0x108 | (code << 4), 0x1FF)
         elif kind == "segments":
             _, channel, switches = step
             index = [item.channel for item in spec.satellites].index(channel)
