@@ -965,7 +965,7 @@ after the command's block and have not been applied.
        ``RECORD`` set, channel 1 without. Ring 132 has one entry more than
        there are recording channels, and the testbench leaves it alone for
        2.5 ms, so after the first millisecond every record is refused. Every
-       channel is stopped after about 7 ms.
+       channel is stopped after about 8 ms.
      - Records from the first integration of the run on, equal to the model,
        none from channel 1; the refused records counted in ``RECORDS_LOST``
        and in the ``LOST`` field of each channel's next record; ``COUNT``
@@ -1018,6 +1018,11 @@ after the command's block and have not been applied.
        ``chan_enable`` set; scalar channel 1 goes to LOST with ``LOSSES`` 1
        and its records stop.
      - V4
+
+All eight runs passed with ``make test TESTS_ONLY="top_aiding_*" JOBS=2``,
+each in 44 to 99 s. None of them covers a FIFO overflow or an error response
+on a record write, a time break during a flush, a flush with a fetch in flight,
+the NEXT form of AIDING, or a HANDOVER taking the staged word.
 
 ``top_aiding_weak`` runs its channel at 40 dB-Hz and makes the mismatches with
 a wrong stream and the LOST indication with ``CL_THRESH``, because a channel at
