@@ -996,11 +996,14 @@ after the command's block and have not been applied.
        segments.
      - V1, V3
    * - ``top_aiding_restart``
-     - Every channel goes to ``CODE`` 1 and ``CARRIER`` 2. Then an AIDING
+     - Every channel goes to ``CODE`` 1 and ``CARRIER`` 2, channel 0 by an
+       AIDING with NEXT (``CMD`` 0x14, block ``c + 2``). Then an AIDING
        (``CODE`` 1, ``CARRIER`` 1) for a block 16 L1 blocks ahead is pending
        when a START with a scalar staged word restarts the channel as run 2
        before that block.
-     - The pending word cleared by the START (loop ``AIDING``), run 2 with
+     - ``LAST_BLOCK`` of the NEXT form two blocks after the block the
+       testbench waited for; the pending word cleared by the START (loop
+       ``AIDING``), run 2 with
        word 0x8 in every integration, also past the pending block; the
        records of run 1 up to the START; channel and loop ``STATUS`` and
        ``LSTAT`` 0 after the START.
@@ -1022,7 +1025,7 @@ after the command's block and have not been applied.
 All eight runs passed with ``make test TESTS_ONLY="top_aiding_*" JOBS=2``,
 each in 44 to 99 s. None of them covers a FIFO overflow or an error response
 on a record write, a time break during a flush, a flush with a fetch in flight,
-the NEXT form of AIDING, or a HANDOVER taking the staged word.
+or a HANDOVER taking the staged word.
 
 ``top_aiding_weak`` runs its channel at 40 dB-Hz and makes the mismatches with
 a wrong stream and the LOST indication with ``CL_THRESH``, because a channel at

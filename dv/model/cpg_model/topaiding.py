@@ -30,6 +30,7 @@ IRQ_WIPE_MISMATCH = 6
 
 CMD_START, CMD_STOP, CMD_AIDING = 1, 2, 4
 REFUSE_START_LATE, REFUSE_NOT_RUNNING = 1, 12
+CMD_NEXT = 1 << 4
 CMD_FLUSH = 1 << 5
 
 # Loop and channel see a register access or command between two dumps of a
@@ -174,9 +175,13 @@ class Planner:
         first = band_block(self.band(channel), l1_block)
         return min(block for block in self.dumps[channel] if block >= first)
 
-    def aiding(self, block, channel, word, target, flush=False):
-        """AIDING issued in an L1 block for a block of the channel's band."""
-        self.add(block, "aiding", channel, word, target, flush)
+    def aiding(self, block, channel, word, target, flush=False, next_block=False):
+        """AIDING issued in an L1 block for a block of the channel's band.
+
+        With next_block the command names no block, and the target must be
+        c + 2 for the block c the testbench waited for.
+        """
+        self.add(block, "aiding", channel, word, target, flush, next_block)
 
     def reads(self, block, tags, channels=None):
         for tag in tags:
@@ -265,7 +270,9 @@ def make_plan(spec, scenario, start_block):
         # the pending word's block holds the first dump of run 2 that closes
         # an integration
         pending = restart + 16
-        for channel in planner.channels():
+        # channel 0 names no block (NEXT), the others the block of a dump
+        planner.aiding(first, 0, 0xD, first + 2, next_block=True)
+        for channel in planner.channels()[1:]:
             planner.aiding(first, channel, 0xD, planner.dump_block(channel, first + 3))
         for channel in planner.channels():
             planner.aiding(second, channel, 0xB, planner.dump_block(channel, restart + 10))
@@ -355,12 +362,13 @@ def write_scripts(folder, start_block):
             waited = block
         kind = step[0]
         if kind == "aiding":
-            _, channel, word, target_block, flush = step
+            _, channel, word, target_block, flush, next_block = step
             base = channel_base(channel)
             run.comment(f"AIDING {word:#x} at block {target_block} for channel {channel}{' with FLUSH' if flush else ''}")
             run.write(base + 0x6C, word)
-            run.write(base + 0x04, target_block)
-            run.write(base + 0x00, CMD_AIDING | (CMD_FLUSH if flush else 0))
+            if not next_block:
+                run.write(base + 0x04, target_block)
+            run.write(base + 0x00, CMD_AIDING | (CMD_FLUSH if flush else 0) | (CMD_NEXT if next_block else 0))
             run.check(base + 0x60, 0x104, 0x1FF)
             run.check(base + 0x64, target_block)
         elif kind == "refused":
@@ -486,7 +494,7 @@ class ModelRun:
     def apply(self, block, step):
         kind = step[0]
         if kind == "aiding":
-            _, channel, word, target_block, flush = step
+            _, channel, word, target_block, flush, _ = step
             run = self.current(channel)
             run.loop.aiding(word, target_block)
             if flush:
@@ -777,7 +785,7 @@ def corner_cases(model):
         for block, step in model.steps:
             if step[0] != "aiding" or (step[1] == 1 and step[2] == 0xD):
                 continue
-            _, channel, word, target, _ = step
+            _, channel, word, target, _, _ = step
             records = model.runs[channel][0].loop.records
             edge = [record for record in records if record.block in (target, target - 1)]
             notes.append(f"channel {channel} AIDING {word:#x} at block {target}: "
