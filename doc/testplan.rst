@@ -964,11 +964,15 @@ after the command's block and have not been applied.
      - L1 channels 0 and 2 (and L5 channel 24 in the L1/L5 build) start with
        ``RECORD`` set, channel 1 without. Ring 132 has one entry more than
        there are recording channels, and the testbench leaves it alone for
-       2.5 ms, so after the first millisecond every record is refused. Every
-       channel is stopped after about 8 ms.
+       2.5 ms, so after the first millisecond every record is refused. Then
+       the next entry answers SLVERR, which stops the ring until the
+       testbench enables it again 1.5 ms later. Every channel is stopped
+       after about 9 ms.
      - Records from the first integration of the run on, equal to the model,
-       none from channel 1; the refused records counted in ``RECORDS_LOST``
-       and in the ``LOST`` field of each channel's next record; ``COUNT``
+       none from channel 1; the lost records counted in ``RECORDS_LOST`` and
+       in the ``LOST`` field of each channel's next record, which reads 3
+       (refused 1, then an error on a record that carried 1, then refused
+       with 2); ``COUNT``
        against the truth; a staged word with
        ``CARRIER`` = 3 answers SLVERR and leaves the register at 0; AIDING
        refused with NOT_RUNNING on an idle channel (``RESULT`` 0x1C8) and
@@ -1023,8 +1027,7 @@ after the command's block and have not been applied.
      - V4
 
 All eight runs passed with ``make test TESTS_ONLY="top_aiding_*" JOBS=2``,
-each in 44 to 99 s. None of them covers a FIFO overflow or an error response
-on a record write, a time break during a flush, a flush with a fetch in flight,
+each in 44 to 99 s. None of them covers a FIFO overflow, a time break during a flush, a flush with a fetch in flight,
 or a HANDOVER taking the staged word.
 
 ``top_aiding_weak`` runs its channel at 40 dB-Hz and makes the mismatches with

@@ -56,6 +56,24 @@
     u_axil.write(ring_reg(ring, RING_HEAD), drec_head);
   endtask
 
+  task automatic drec_error(input bit arm);
+    logic [31:0] tail;
+    logic [39:0] entry;
+    integer      ring;
+    ring = integer'(`CPG_RING_DISC);
+    if (arm) begin
+      drec_hold = 1'b0;
+      collect_drec_records();
+      u_axil.read(ring_reg(ring, RING_TAIL), tail);
+      entry = drec_base + 40'(tail) * 40'(DREC_ENTRY_BYTES);
+      u_mem.add_error(entry, entry + 40'(DREC_ENTRY_BYTES - 1), SLVERR);
+    end else begin
+      u_axil.read_check(ring_reg(ring, RING_CTRL), 32'h0);
+      u_mem.clear_errors();
+      u_axil.write(ring_reg(ring, RING_CTRL), 32'h1);
+    end
+  endtask
+
   task automatic collect_rings;
     collect_records();
     collect_drec_records();
@@ -98,6 +116,8 @@
   //   B block           wait for the L1 block
   //   P cycles          wait, with both rings emptied
   //   H 1, H 0          empty ring 132 and then leave it alone, or go on emptying it
+  //   E 1               empty ring 132 and answer its next entry with SLVERR
+  //   E 0               clear the error and enable ring 132 again
   //   S addr data       a write that must answer SLVERR
   //   L addr tag        read a register and log it for the model
   task automatic run_aiding_steps(input string path);
@@ -159,6 +179,10 @@
         "M": begin
           got = $sscanf(line, "M %h %h", memory_addr, beat);
           if (got == 2) u_mem.poke(memory_addr, beat);
+        end
+        "E": begin
+          got = $sscanf(line, "E %d", cycles) + 1;
+          if (got == 2) drec_error(cycles != 0);
         end
         "#": got = 2;
         default: got = 0;

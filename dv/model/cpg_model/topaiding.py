@@ -84,6 +84,7 @@ def aiding_spec(name, build, seed=None, length_ms=None):
         # the ring holds exactly one record of every recording channel, so
         # while the testbench holds it the same records are refused whatever
         # order the channels' records of one millisecond come in
+        # and an error response stops it for a while
         recording = [channel for channel in channels if words[channel] & AID_RECORD]
         corner = dict(measure=True, disc_ring_size=len(recording) + 1)
     elif name == "aiding_switch":
@@ -222,8 +223,11 @@ def make_plan(spec, scenario, start_block):
         planner.add(hold, "hold", True)
         release = planner.quiet(hold + 50)
         planner.add(release, "hold", False)
+        planner.add(release, "error", True)
         planner.reads(release, ("records", "records_lost"))
-        planner.stop_all(planner.quiet(release + 50))
+        restore = planner.quiet(release + 30)
+        planner.add(restore, "error", False)
+        planner.stop_all(planner.quiet(restore + 40))
     elif kind == "aiding_switch":
         # The take-over is in the block of a dump, so that dump's integration
         # is the first with the new word. The way back is in the block after
@@ -420,6 +424,8 @@ def write_scripts(folder, start_block):
             run.lines.append(f"P {step[1]}")
         elif kind == "hold":
             run.lines.append(f"H {int(step[1])}")
+        elif kind == "error":
+            run.lines.append(f"E {int(step[1])}")
         elif kind == "read":
             _, tag, channel = step
             run.lines.append(f"L {read_address(tag, channel):04x} {tag_name(tag, channel)}")
@@ -538,6 +544,10 @@ class ModelRun:
             setattr(self.globals, step[3], step[2])
         elif kind == "hold":
             self.room = self.spec.corner.get("disc_ring_size", DISC_RING_SIZE) - 1 if step[1] else None
+        elif kind == "error":
+            # the next entry answers with an error, which stops the ring until
+            # it is enabled again, so no record of that time reaches it
+            self.room = 0 if step[1] else None
         elif kind == "read":
             _, tag, channel = step
             mask = MASKS[tag]
@@ -800,10 +810,13 @@ def corner_cases(model):
             cases.append(("channel 1", "segments flushed", 0, len(model.runs[1][0].flushed)))
     if kind == "aiding_records":
         carried = [record for record in model.written if record.lost]
-        notes.append(f"{len(model.dropped)} records refused while the ring was held, LOST carried by "
+        notes.append(f"{len(model.dropped)} records refused or answered with an error, LOST carried by "
                      f"{len(carried)} records ({sorted({record.lost for record in carried})})")
-        if not model.dropped or len(carried) != len({record.channel for record in model.dropped}):
-            cases.append(("ring 132", "records refused and carried", "some, and one carrier a channel", notes[-1]))
+        # a lost record that carried a count adds it again, so some count must pass 2
+        if not model.dropped or {record.channel for record in carried} != {record.channel for record in model.dropped} \
+                or max(record.lost for record in carried) < 3:
+            cases.append(("ring 132", "records lost and carried", "a carrier for every channel, a count over 2",
+                          notes[-1]))
     if kind == "aiding_restart":
         for channel, runs in model.runs.items():
             first = {record.aiding for record in runs[0].loop.records}
