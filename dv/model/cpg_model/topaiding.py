@@ -368,7 +368,8 @@ def write_scripts(folder, start_block):
         if kind == "aiding":
             _, channel, word, target_block, flush, next_block = step
             base = channel_base(channel)
-            run.comment(f"AIDING {word:#x} at block {target_block} for channel {channel}{' with FLUSH' if flush else ''}")
+            run.comment(f"AIDING {word:#x} at block {target_block} for channel {channel}"
+                        + (" with FLUSH" if flush else ""))
             run.write(base + 0x6C, word)
             if not next_block:
                 run.write(base + 0x04, target_block)
@@ -472,7 +473,6 @@ class ModelRun:
         self.words = {int(channel): word for channel, word in self.spec.corner["words"].items()}
         self.runs = {}
         self.expected_reads = []
-        self.mailbox = {}
         # ring 132 entries left while the testbench holds the ring, loss counts
         # by channel, and records by channel that reached the ring or not
         self.room = None
@@ -489,7 +489,6 @@ class ModelRun:
             run.tracked.nco.begin()
             run.tracked.nco.extend()
             self.runs[item.channel] = [run]
-            self.mailbox[item.channel] = 1
 
     def current(self, channel):
         return self.runs[channel][-1]
@@ -531,7 +530,6 @@ class ModelRun:
             run = Run(self.scenario, self.spec, index, target_block, old.loop.run + 1, word,
                       self.configs[channel], self.symbols.get(channel), self.globals)
             self.runs[channel].append(run)
-            self.mailbox[channel] += 1
         elif kind == "stop":
             _, channel, target_block = step
             run = self.current(channel)
