@@ -1027,8 +1027,9 @@ after the command's block and have not been applied.
      - V4
 
 All eight runs passed with ``make test TESTS_ONLY="top_aiding_*" JOBS=2``,
-each in 35 to 63 s on the last run. None of them covers a FIFO overflow, a time break during a
-flush, a flush with a fetch in flight, or a HANDOVER taking the staged word.
+each in 35 to 63 s on the last run. None of them covers a FIFO overflow, a
+time break during a flush, a flush with a fetch in flight, or a HANDOVER taking
+the staged word.
 
 ``top_aiding_weak`` runs its channel at 40 dB-Hz and makes the mismatches with
 a wrong stream and the LOST indication with ``CL_THRESH``, because a channel at
