@@ -1026,10 +1026,18 @@ after the command's block and have not been applied.
        and its records stop.
      - V4
 
-All eight runs passed with ``make test TESTS_ONLY="top_aiding_*" JOBS=2``,
-each in 35 to 63 s on the last run. None of them covers a FIFO overflow, a
-time break during a flush, a flush with a fetch in flight, or a HANDOVER taking
-the staged word.
+All nine runs (the eight above and ``top_aiding_handover_l1`` below) passed
+with ``make test TESTS_ONLY="top_aiding_*" JOBS=2``, each in 35 to 83 s on the
+last run. None of them covers a FIFO overflow, a time break during a flush or a
+flush with a fetch in flight.
+
+``top_aiding_handover_l1`` runs in the L1 build only, as the handover tests do,
+because its cost is in the search. It is ``top_handover_l1`` with ring 132 open
+and ``AIDING`` = 0xA (``RECORD``, ``CARRIER`` 1) staged before the HANDOVER.
+The engine's answer must take that word, so the handed-over channel pulls in
+with the PLL terms on and the FLL terms off in FLL mode and writes a record of
+every integration, and ``handover-check --word 10 --disc disc.hex`` compares
+them with the model as well as the measurement records.
 
 ``top_aiding_weak`` runs its channel at 40 dB-Hz and makes the mismatches with
 a wrong stream and the LOST indication with ``CL_THRESH``, because a channel at

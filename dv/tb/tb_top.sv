@@ -1057,9 +1057,18 @@ module tb_top;
     longint      deadline;
     longint      end_count;
     longint      last_count;
+    integer      aiding_word;
+    string       aiding_options;
 
     run_search("l1", 1'b1);
     base = 16'h4000 + 16'(128 * HANDOVER_CHANNEL);
+    aiding_options = "";
+    if ($value$plusargs("aiding_word=%d", aiding_word)) begin
+      // the engine's answer takes the staged aiding word
+      open_handover_drec_ring();
+      u_axil.write(base + 16'h6C, 32'(aiding_word));
+      aiding_options = $sformatf(" --word %0d --disc disc.hex", aiding_word);
+    end
     u_axil.read(REG_CHAN_ACCEPTED, accepted);
     u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
     u_axil.read(REG_BLOCK_L1, block);
@@ -1092,18 +1101,21 @@ module tb_top;
     while (u_l1.count < end_count) begin
       wait_core(4000);
       collect_records();
+      collect_drec_records();
     end
     mark_rate("end");
     last_count = u_l1.count - 3 * 2048;
     wait_core(20000);
     collect_records();
+    collect_drec_records();
     $fclose(records_file);
+    if (drec_file != 0) $fclose(drec_file);
     u_axil.read(base + 16'h0C, status);
     if (status[2:0] != 2 || status[25] != 1'b1)
       fail($sformatf("STATUS %08h after pull-in, expected PULL_IN and running", status));
     $display("%t %0d records collected up to count %0d", $realtime, records_seen, u_l1.count);
     run_model($sformatf({"handover-check --dir . --record record.hex --peak 0 --block %0d --records records.hex",
-                         " --last-count %0d --first-epoch %0d"}, armed, last_count, first_epoch));
+                         " --last-count %0d --first-epoch %0d%s"}, armed, last_count, first_epoch, aiding_options));
     finish();
   endtask
 

@@ -30,6 +30,17 @@
     if (drec_file == 0) fail("cannot write disc.hex");
   endtask
 
+  // Ring 132 for a test without the model's START script
+  task automatic open_handover_drec_ring;
+    integer ring;
+    ring = integer'(`CPG_RING_DISC);
+    u_axil.write(ring_reg(ring, 0), 32'h6000_0000);
+    u_axil.write(ring_reg(ring, 1), 32'h01);
+    u_axil.write(ring_reg(ring, RING_SIZE), 32'd64);
+    u_axil.write(ring_reg(ring, RING_CTRL), 32'h1);
+    find_drec_ring();
+  endtask
+
   // Copy every discriminator record the ring holds to disc.hex and hand the
   // entries back
   task automatic collect_drec_records;

@@ -548,6 +548,12 @@ top_aiding_weak_l1l5_TOP := tb_top
 top_aiding_weak_l1l5_ARGS := +test=aiding_weak +reset_sync_edges=2 +max_cycles=5000000
 top_aiding_weak_l1l5_SEED := 148
 top_aiding_weak_l1l5_TIMEOUT := 1200
+TESTS += top_aiding_handover_l1
+top_aiding_handover_l1_FILES := dv/tb/files_l1.f
+top_aiding_handover_l1_TOP := tb_top
+top_aiding_handover_l1_ARGS := +test=handover +aiding_word=10 +reset_sync_edges=2 +max_cycles=10000000
+top_aiding_handover_l1_SEED := 149
+
 # A handover 4 s after its search takes 1.45 billion core cycles, hours of
 # simulation, so it runs through its own target, make test-handover-4s.
 # HANDOVER_LONG_MS runs a shorter gap through the same target.

@@ -70,6 +70,8 @@ def main(argv=None):
     handover.add_argument("--last-count", type=int, required=True)
     handover.add_argument("--first-epoch", type=int, default=0)
     handover.add_argument("--first-count", type=int, default=0)
+    handover.add_argument("--word", type=int, default=0, help="aiding word staged for the handover")
+    handover.add_argument("--disc", help="ring 132 entries of the channel, one a line")
 
     time_check = commands.add_parser("time-check", help="compare PPS and event tags of a run log with the model")
     time_check.add_argument("--log", required=True, help="the testbench's time log")
@@ -132,7 +134,7 @@ def main(argv=None):
         from .topacq import check_handover
         return check_handover(arguments.dir, arguments.record, arguments.peak, arguments.block,
                               arguments.records, arguments.last_count, arguments.first_epoch,
-                              arguments.first_count)
+                              arguments.first_count, arguments.word, arguments.disc)
     if arguments.command == "time-check":
         from .timebase import check_log
         return check_log(arguments.log)

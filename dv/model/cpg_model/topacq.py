@@ -465,8 +465,13 @@ def armed_state(record, peak_field, target, segments, armed_block):
     return armed, rest
 
 
-def check_handover(folder, record_path, peak, armed_block, records_path, last_count, first_epoch, first_count):
-    """Track the handed-over peak from its armed block with the loop closed and compare the records."""
+def check_handover(folder, record_path, peak, armed_block, records_path, last_count, first_epoch, first_count,
+                   word=0, disc_path=None):
+    """Track the handed-over peak from its armed block with the loop closed and compare the records.
+
+    word is the aiding word the handover took, and disc_path holds the
+    channel's discriminator records to compare as well.
+    """
     info, scenario, target, config = load_case(folder)
     spec = scenario.spec
     words = read_words(record_path)
@@ -481,7 +486,7 @@ def check_handover(folder, record_path, peak, armed_block, records_path, last_co
     band = target.band
     channel_id = info.get("channel", HANDOVER_CHANNEL[info["case"]])
     schedule = Schedule(start_block=armed_block, state=armed, segments=list(rest), run=1)
-    loop = LoopChannel(channel_id, loop_settings(band, spec), LoopGlobals(), MODE_FLL, 1)
+    loop = LoopChannel(channel_id, loop_settings(band, spec), LoopGlobals(), MODE_FLL, 1, word=word)
     tracked = TrackedChannel(channel_id, target, schedule, SPACING[band], loop)
     channels = CHANNELS[info["build"]]
     expected = {}
@@ -513,6 +518,17 @@ def check_handover(folder, record_path, peak, armed_block, records_path, last_co
     for epoch in wanted:
         if epoch not in got and expected[epoch].count >= first_count:
             cases.append((epoch, "record", "written", "missing"))
+    if disc_path is not None:
+        from .loop import DiscRecord
+        from .topaiding import compare_disc, read_disc_records
+        entries = [(entry, unknown) for entry, unknown in read_disc_records(disc_path)
+                   if DiscRecord.unpack(entry).block < last_block]
+        disc_cases = compare_disc(loop.records, entries)
+        print(f"check: {len(loop.records)} discriminator records expected with word {word:#x}, "
+              f"{len(disc_cases)} differences")
+        if not loop.records:
+            disc_cases.append((-1, "discriminator records", "some", "none expected"))
+        cases += disc_cases
     print(f"check: {len(records)} records, {len(wanted)} epochs with the channel, {len(cases)} differences")
     for epoch, name, mine, theirs in cases[:20]:
         print(f"  epoch {epoch} {name}: expected {mine}, seen {theirs}")
