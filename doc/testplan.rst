@@ -1037,7 +1037,8 @@ and ``AIDING`` = 0xA (``RECORD``, ``CARRIER`` 1) staged before the HANDOVER.
 The engine's answer must take that word, so the handed-over channel pulls in
 with the PLL terms on and the FLL terms off in FLL mode and writes a record of
 every integration, and ``handover-check --word 10 --disc disc.hex`` compares
-them with the model as well as the measurement records.
+them with the model as well as the measurement records. It covers the HANDOVER
+half of V5.
 
 ``top_aiding_weak`` runs its channel at 40 dB-Hz and makes the mismatches with
 a wrong stream and the LOST indication with ``CL_THRESH``, because a channel at
