@@ -1027,7 +1027,7 @@ after the command's block and have not been applied.
      - V4
 
 All nine runs (the eight above and ``top_aiding_handover_l1`` below) passed
-with ``make test TESTS_ONLY="top_aiding_*" JOBS=2``, each in 35 to 83 s on the
+with ``make test TESTS_ONLY="top_aiding_*" JOBS=2``, each in 41 to 90 s on the
 last run. None of them covers a FIFO overflow, a time break during a flush or a
 flush with a fetch in flight.
 
