@@ -477,6 +477,50 @@ cycle.
 The bound checker asserts that every lookup is for a channel of the build and
 is answered exactly three cycles later, and covers two lookups in a row.
 
+Bus records, ring move and deep reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_bus`` drives the bus's client ports directly and keeps the rings in a model
+of its own. The memory answers with random gaps on every channel, and for the
+deep reads with a random latency of up to 400 cycles per burst. The bound
+checker follows up to four requests per read client and matches each done to
+the beats of its request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``bus_disc``
+     - Ring 132: refusals (disabled, 0 or 9 beats, full), a record split at
+       4 KB, a write error in ``RING_ERROR4`` bit 4, the ``RECORD`` interrupt
+       bit. Then 40 records of client 2 beside a whole map of client 1, at full
+       speed and with backpressure: no record's first burst may come after more
+       than two map bursts. Both builds.
+   * - ``bus_three_writers``
+     - Random records of the three write clients at once, into rings 128 to
+       130 and 132, with write errors and a consumer freeing entries.
+   * - ``bus_ring_move``
+     - The move on an idle prediction ring, an assistance ring, a disabled and
+       a stopped ring; ids that name no input ring; a ring ``BUSY`` with a read
+       (entries delivered, ``HEAD`` left at the move), the same with a read
+       error; a move between the requests of one client in flight. Both builds.
+   * - ``bus_tail_wake``
+     - One pulse with its target per applied ``TAIL`` write of a prediction
+       ring, between the write's ``AW`` and ``B`` handshakes, none for refused
+       writes, other registers, other rings or a move. Both builds.
+   * - ``bus_read_depth``
+     - One client issues four to eight requests at a time to four rings, some
+       of them for a ring its own earlier request holds, while two other
+       clients read; every beat and done is checked in request order, and the
+       run fails unless four requests were in flight at once. Also under
+       Verilator.
+   * - ``bus_reset_aiding``
+     - A core reset with deep reads, a record and moves in flight; the first
+       move after the release waits for the table sweep, ring 132 is
+       disabled and cleared, and deep reads work again.
+
 PPS_EN next to a kept second
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -955,23 +999,24 @@ assertion in the bound checkers, so the simulation tests check it too.
      - unbounded
    * - ``bus_wr.data``
      - each data burst matches its address burst and comes from one client
-     - records up to 40 beats, unbounded (k-induction, depth 6)
+     - three clients, records up to 40 beats, unbounded (k-induction, depth 6)
    * - ``bus_wr.commit``
      - a record commits after the responses of all its beats and carries any
        error to the ring table
-     - records up to 40 beats, unbounded (k-induction, depth 3)
+     - three clients, records up to 40 beats, unbounded (k-induction, depth 3)
    * - ``bus_rd.transfers``
      - every burst belongs to one request and stays within one part of it,
-       each beat reaches the client of its burst one cycle later with its
-       data, the last beat of a request is marked, and a request commits
-       once, after its last beat, in finishing order, with its count and
-       first error
-     - one client of four followed, unbounded (k-induction, depth 2)
+       each beat reaches the client of its burst and no other one cycle later
+       with its data, the last beat of a request is marked, and a request
+       commits once, after its last beat, in finishing order, with its count
+       and first error
+     - four clients with four requests in flight each, one request slot of 16
+       followed, unbounded (k-induction, depth 2)
    * - ``bus_rd.addr``
-     - the followed client's bursts continue its request at the next address
-       of the current part (the entry at ``HEAD``, then ``BASE`` after the
-       ring's end)
-     - one client of four followed, full 36-bit addresses, unbounded
+     - the followed request's bursts continue it at the next address of the
+       current part (the entry at ``HEAD``, then ``BASE`` after the ring's
+       end)
+     - one request slot of 16 followed, full 36-bit addresses, unbounded
        (k-induction, depth 2)
    * - ``bus_ring.table``
      - every write of an entry comes from an operation on its ring; a commit
@@ -979,7 +1024,10 @@ assertion in the bound checkers, so the simulation tests check it too.
        clears ``BUSY``; a commit with an error stops the ring and keeps both
        pointers; a lookup reserves only an enabled, idle, unstopped ring;
        register writes move a pointer only while the ring is disabled and
-       idle; no commit in the table names an invalid ring
+       idle; no commit in the table names an invalid ring; a ring move sets
+       ``HEAD`` to ``TAIL`` of an input ring whatever its state, and a read
+       ending after it keeps that ``HEAD``; the ``TAIL`` wake follows exactly
+       the applied ``TAIL`` writes of a prediction ring
      - one table entry followed, unbounded (k-induction, depth 4)
    * - ``tables`` (ctab, mbox)
      - one grant at a time to a lane that asks, one answer per grant, the

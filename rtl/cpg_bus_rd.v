@@ -256,7 +256,7 @@ module cpg_bus_rd (
           rd_req_ready[port_client] <= 1'b1;
           alloc_reg[port_client]    <= alloc_reg[port_client] + 1'b1;
           slot_done_reg[port_slot]  <= ~taken;
-          slot_error_reg[port_slot] <= res_error;
+          slot_error_reg[port_slot] <= res_error & ~taken;
         end
       end
 

@@ -68,13 +68,13 @@ module cpg_bus_wr (
   reg  [     NP-1:0] client_busy_reg;
   reg  [     NP-1:0] wait_reg;
   reg  [     NP-1:0] active_reg;
-  reg  [     AW-1:0] ctx_addr_reg                                              [0:NP-1];
-  reg  [     AW-9:0] ctx_page_next_reg                                         [0:NP-1];
+  reg  [     AW-1:0] ctx_addr_reg                                            [0:NP-1];
+  reg  [     AW-9:0] ctx_page_next_reg                                       [0:NP-1];
   reg  [     NP-1:0] ctx_page_bump_reg;
-  reg  [     BW-1:0] ctx_rem_reg                                               [0:NP-1];
-  reg  [     RW-1:0] ctx_ring_reg                                              [0:NP-1];
+  reg  [     BW-1:0] ctx_rem_reg                                             [0:NP-1];
+  reg  [     RW-1:0] ctx_ring_reg                                            [0:NP-1];
   reg  [     NP-1:0] ctx_error_reg;
-  reg  [        1:0] ctx_resp_reg                                              [0:NP-1];
+  reg  [        1:0] ctx_resp_reg                                            [0:NP-1];
 
   // table port
   wire               port_free;
@@ -123,7 +123,6 @@ module cpg_bus_wr (
   wire [     NP-1:0] req_valid_pad = {{(NP - NC) {1'b0}}, wr_req_valid};
   wire [     NP-1:0] req_ready_pad = {{(NP - NC) {1'b0}}, wr_req_ready};
   wire [  NP*RW-1:0] req_ring_pad = {{((NP - NC) * RW) {1'b0}}, wr_req_ring};
-  wire [  NP*BW-1:0] req_beats_pad = {{((NP - NC) * BW) {1'b0}}, wr_req_beats};
   wire [     NP-1:0] data_valid_pad = {{(NP - NC) {1'b0}}, wr_data_valid};
   wire [  NP*DW-1:0] data_pad = {{((NP - NC) * DW) {1'b0}}, wr_data};
 
@@ -146,6 +145,17 @@ module cpg_bus_wr (
     end
   end
 
+  // A multiplexer rather than a part-select by pick * BW, because BW is not a
+  // power of two and the select would reach past the port for unused codes.
+  reg [BW-1:0] pick_beats;
+
+  always @(*) begin
+    pick_beats = wr_req_beats[0+:BW];
+    for (k = 1; k < NC; k = k + 1) begin
+      if (pick == k[CW-1:0]) pick_beats = wr_req_beats[k*BW+:BW];
+    end
+  end
+
   // table port
   assign commit_resp = ctx_error_reg[commit_client] ? ctx_resp_reg[commit_client] :
       `CPG_AXI_RESP_OKAY;
@@ -160,7 +170,7 @@ module cpg_bus_wr (
       .pick_valid   (pick_valid),
       .pick         (pick),
       .pick_ring    (req_ring_pad[pick*RW+:RW]),
-      .pick_size    (req_beats_pad[pick*BW+:BW]),
+      .pick_size    (pick_beats),
       .commit_valid (commit_valid),
       .commit_client(commit_client),
       .commit_ring  (ctx_ring_reg[commit_client]),

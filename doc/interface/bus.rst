@@ -7,9 +7,12 @@ global registers and the ring table itself and forwards every other region to
 the unit that owns it. The 128-bit AXI4 master moves ring entries between
 memory and the units: a DMA reader fetches prediction segments and assistance
 words from input rings, and a DMA writer stores measurement records, search
-results and maps into output rings. A ring table holds base, size and the two
-pointers of every ring, and the interrupt registers collect the event pulses of
-all units into one level output.
+results, maps and discriminator records into output rings. A ring table holds
+base, size and the two pointers of every ring, and the interrupt registers
+collect the event pulses of all units into one level output. cpg_pred can also
+move the ``HEAD`` of a prediction ring to its ``TAIL`` in one table operation,
+and the bus tells it when software has written the ``TAIL`` of a prediction
+ring.
 
 Everything runs on ``clk`` and is reset by ``rst_n``, which is synchronous to
 ``clk`` inside the core. The bus has the same ports in both builds. The build
@@ -220,7 +223,7 @@ numbers are:
    * - 9
      - ``MEAS_DROP``
      - 19
-     - reserved
+     - ``RECORD``
 
 A global register write takes effect on the clock edge at which ``BVALID``
 rises. A read returns the value held just before the edge at which ``RVALID``
@@ -275,9 +278,14 @@ software. The DMA writer fills entries and moves ``TAIL``, and software moves
      - output, acquisition maps of slots 0 and 1
      - 131072 bytes
      - 8192
+   * - 132
+     - output, discriminator records
+     - 128 bytes
+     - 8
 
 ``NT`` is the target count (26 in the L1 build, 38 in the L1/L5 build). Every
-other id is unmapped. Beat ``k`` of an entry is bytes ``16k`` to ``16k + 15``,
+other id is unmapped. Ring 132 is stopped in bit 4 of ``RING_ERROR4``, like
+every ring in its bit of the global registers. Beat ``k`` of an entry is bytes ``16k`` to ``16k + 15``,
 little-endian, so for example prediction segment ``i`` of target 3 is read as
 two beats from ``BASE + 32i`` and ``BASE + 32i + 16``.
 
@@ -417,13 +425,28 @@ Each ring has one transfer in flight at most. A request for a ring that is
 ``BUSY`` waits, with ``rd_req_ready`` low, until the earlier transfer is done.
 Requests for different rings overlap freely.
 
+A client may have up to four requests in flight, counted from ``rd_req_ready``
+to ``rd_done_valid``. It can offer its next request as soon as the one before
+has been taken, and the bus takes it while fewer than four are in flight. The
+beats and dones of one client come back in the order of its requests, so the
+client matches them to its requests by counting. Every answered request has a
+done, including a refused one, and a refused request's done waits for those of
+the client's earlier requests. The beats of a later request may arrive before
+the done of an earlier one. A request for a ``BUSY`` ring still waits, and the
+client's later requests wait behind it. For example, cpg_pred may ask for
+targets 3, 7, 12 and 20 in four consecutive requests, and it gets the beats of
+target 3 first and then those of target 7, followed by the dones in the same
+order.
+
 Writing an output ring
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A write client offers a record of ``wr_req_beats`` beats for ``wr_req_ring`` and
-holds ``wr_req_valid`` until ``wr_req_ready``. The bus takes requests one at a
-time, round-robin, and answers in the ``wr_req_ready`` cycle with
-``wr_req_accept``:
+The bus has three write clients: measurement records (client 0), search results
+and maps (client 1) and discriminator records (client 2). A write client offers
+a record of ``wr_req_beats`` beats for ``wr_req_ring`` and holds
+``wr_req_valid`` until ``wr_req_ready``. Each client has one record in flight
+at most. The bus takes requests one at a time, round-robin, and answers in the
+``wr_req_ready`` cycle with ``wr_req_accept``:
 
 .. list-table::
    :header-rows: 1
@@ -453,6 +476,15 @@ the ring as for a read and pulses ``wr_done_valid`` with ``wr_done_error = 1``.
 As for reads, a request for a ring that is ``BUSY`` waits until that ring's
 record is done, and a disabled or stopped ring refuses at once.
 
+The records in flight share the write channels burst by burst, so a short
+record never waits behind a whole map of 8192 beats. Once a record is accepted
+its first burst goes out after at most one burst of each other record in
+flight, plus a burst already presented on ``AW``. In the unit test
+(``make test TESTS_ONLY="bus_disc*"``) a discriminator record written beside a
+map waited at most 37 cycles from ``wr_req_ready`` to the ``AW`` handshake of
+its first burst with the memory at full speed, and 149 cycles with random
+backpressure on every channel, with at most one map burst in between.
+
 AXI4 master
 -----------
 
@@ -474,7 +506,7 @@ data before the address. It holds ``RREADY`` and ``BREADY`` high out of reset.
 Reads are issued request by request: the bursts of one request go out before
 those of the next, and the requests of different clients overlap as soon as
 the table has taken them. Writes are scheduled burst by burst, round-robin over
-the records in flight, so the records of the two write clients interleave.
+the records in flight, so the records of the three write clients interleave.
 
 Reset
 ~~~~~
@@ -482,11 +514,77 @@ Reset
 ``rst_n`` resets the whole AXI interface, the memory side included, as AXI
 requires. After a reset no burst, beat or response is owed in either direction,
 and every client request is forgotten. The ring table is cleared to zero by a
-sweep that takes one cycle per ring after the release. Ring-table accesses and
-DMA requests wait until it is done, so the first access after a reset already
+sweep that takes one cycle per ring after the release. Ring-table accesses,
+ring moves and DMA requests wait until it is done, so the first access after a
+reset already
 sees every field at 0, and ``AWVALID``, ``WVALID`` and ``ARVALID`` stay low from
 the moment ``rst_n`` falls until the sweep is over. Memory contents are not
 touched.
+
+Ring move
+---------
+
+cpg_pred empties the way for new segments with a ring move, which sets
+``HEAD`` to ``TAIL`` of a prediction ring in one ring-table operation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Use
+   * - ``skip_req_valid``
+     - in
+     - 1
+     - a move is asked for, held until ``skip_req_ready``
+   * - ``skip_req_ready``
+     - out
+     - 1
+     - the move is taken and applied in this cycle
+   * - ``skip_req_ring``
+     - in
+     - 8
+     - ring id, held with ``skip_req_valid``
+
+The move applies to an input ring of the build whatever its ``ENABLE`` and
+``STOPPED`` bits, and it changes nothing else in the entry. Any other id is
+answered with ``skip_req_ready`` and changes nothing. A move is ordered against
+every other table operation by the grant, so an access that the table takes
+after ``skip_req_ready`` already sees the new ``HEAD``.
+
+When the ring is ``BUSY`` with a read, the transfer goes on. Its beats and its
+done reach the client as usual, but its end leaves ``HEAD`` where the move put
+it. If one of its beats had an error, the ring is still stopped at the end and
+``HEAD`` again stays where the move put it. For example, with ``HEAD = 0``,
+``TAIL = 12`` and a read of 8 entries in flight, a move sets ``HEAD`` to 12,
+the reader still delivers entries 0 to 7, and ``HEAD`` reads 12 after the done.
+
+TAIL wake
+---------
+
+After a register write of ``TAIL`` of prediction ring ``t`` (``t`` below the
+build's target count) has been applied, the bus pulses ``tail_wake_valid`` for
+one cycle with ``tail_wake_target = t``. The pulse comes before the write's
+``BVALID``. A write of the same value still wakes the target. A refused write,
+a write of another register or ring, a ``SIZE`` write that clears ``TAIL`` and a
+ring move give no pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Use
+   * - ``tail_wake_valid``
+     - out
+     - 1
+     - one-cycle pulse after an applied ``TAIL`` write of a prediction ring
+   * - ``tail_wake_target``
+     - out
+     - 6
+     - the target of that ring, valid with the pulse
 
 Where requests meet
 -------------------
@@ -497,8 +595,8 @@ DMA request, and the update at the end of a transfer. An update only follows a
 taken lookup, so it always names a ring of the build. The table still checks
 the ring id and writes nothing for an id the build does not have. The table
 serves these one at a time in the order it grants them, round-robin between
-the register slave, the reader and the writer. Software can't see that order,
-so it is free, and the outcomes are:
+the register slave, the reader, the writer and the ring move. Software can't
+see that order, so it is free, and the outcomes are:
 
 .. list-table::
    :header-rows: 1
@@ -525,6 +623,22 @@ so it is free, and the outcomes are:
        enabled with ``STOPPED`` clear and ``RESP`` holding the error code
    * - two clients ask for the same ring
      - the second waits until the first transfer is done
+   * - a client's request for a ring that its own earlier request holds
+     - the request waits until that transfer is done, and the client's later
+       requests wait behind it
+   * - a ring move while a read of the ring is in flight
+     - the read delivers its beats and its done, and its end leaves ``HEAD``
+       where the move put it (an error still stops the ring)
+   * - a ring move and a read request of the same ring
+     - if the move is granted first, the request counts from the new ``HEAD``,
+       otherwise the read is in flight when the move comes
+   * - a ring move and a software write of ``TAIL`` of the same ring
+     - the move sets ``HEAD`` to the ``TAIL`` before or after the write,
+       whichever the table granted first
+   * - a ring move of a disabled or stopped ring
+     - ``HEAD`` moves, ``ENABLE``, ``STOPPED`` and ``RESP`` stay
+   * - a ``TAIL`` write of a prediction ring that the table refuses
+     - SLVERR and no ``tail_wake_valid``
    * - an ``irq_event`` pulse and a ``IRQ_STATUS`` write clearing the same bit
        on one edge
      - the bit stays set

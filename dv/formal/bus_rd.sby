@@ -1,19 +1,22 @@
 # bursts: at most four bursts in flight and none across 4 KB, unbounded (PDR).
-# One client chosen by the solver is followed in the other tasks.
+# Each client may have four requests in flight, each in a slot {client, index}
+# of the reader. One slot chosen by the solver is followed in the other tasks.
 # transfers: every burst belongs to one request and stays within one part of
-# it, each beat reaches the client of its burst one cycle later with its data,
-# the last beat of a request is marked last, and a request commits once, after
-# its last beat, in the order the requests finished, with the count it was
-# given and its first error. Unbounded, by k-induction at depth 2 with
-# invariants that tie the harness queues to the issue queue, the address
-# generator, the tracker and the commit queue.
-# addr: the followed client's bursts start at the next address of the current
+# it, each beat reaches the client of its burst (and no other) one cycle later
+# with its data, the last beat of every request is marked last, and a request
+# commits once, after its last beat, in the order the requests finished, with
+# the count it was given and its first error. Unbounded, by k-induction at
+# depth 2 with invariants that tie the harness queues to the issue queue, the
+# address generator, the tracker and the commit queue, and the held slots to
+# the reader's slots of each client.
+# addr: the followed slot's bursts start at the next address of the current
 # part (HEAD's entry, then BASE after the ring's end). Unbounded, by
 # k-induction at depth 2, with the transfers invariants and those that tie
-# the followed client's next address and base to the issue queue and the
+# the followed slot's next address and base to the issue queue and the
 # address generator.
-# Left out everywhere: the done pulse and count to the client, refused and
-# zero requests, and the fairness of the lookup arbitration.
+# Left out everywhere: the done pulse and count to the client and their order,
+# refused and zero requests, and the fairness of the lookup arbitration. The
+# unit tests check the dones.
 [tasks]
 bursts
 transfers

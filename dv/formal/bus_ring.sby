@@ -7,6 +7,11 @@
 # an enabled, idle ring that is not stopped, so after a stop nothing is taken
 # or committed until software enables the ring again. Register writes keep
 # BUSY and move the hardware pointer only while the ring is disabled and idle.
+# A ring move of an input ring sets HEAD to TAIL and nothing else, whatever
+# ENABLE and STOPPED, and marks a ring that is BUSY so that the read's commit
+# keeps HEAD (or stops the ring on an error); a move of any other id writes
+# nothing. The TAIL wake pulses exactly after an applied TAIL write of a
+# prediction ring.
 # The entry keeps HEAD and TAIL below SIZE, and a commit in the table never
 # names an invalid ring.
 # The reader and the writer are assumed to commit only a ring they hold a taken

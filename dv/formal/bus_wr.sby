@@ -1,4 +1,5 @@
 # bursts: at most four bursts open and none across 4 KB, unbounded (PDR).
+# The three clients tag their data and rings with their number.
 # data: each W burst has the length of its AW burst and the beats of one
 # client, for records of up to 40 beats. Unbounded, by k-induction at depth 6
 # with invariants that tie the harness queues to the order queue, the write

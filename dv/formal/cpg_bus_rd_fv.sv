@@ -1,7 +1,8 @@
 // Formal harness of the DMA reader cpg_bus_rd. Clients tag bits 1:0 of their
-// ring with their number, so table operations can be matched to clients. The
-// harness gives each burst its request from the lengths the table returned,
-// and one client chosen at the start is followed beat by beat.
+// ring with their number, and a request is named by the slot {client, index}
+// that the reader gives it, so table operations can be matched to requests.
+// The harness gives each burst its request from the lengths the table
+// returned, and one slot chosen at the start is followed beat by beat.
 `include "cpg_defs.vh"
 `include "cpg_bus_defs.vh"
 
@@ -31,7 +32,7 @@ module cpg_bus_rd_fv #(
     input [                    `CPG_AXI_DATA_W-1:0] r_data,
     input [                                    1:0] r_resp,
     input                                           r_last,
-    input [                                    1:0] watch_in
+    input [                                    3:0] watch_in
 );
 
   localparam NC = `CPG_NUM_RD_CLIENTS;
@@ -39,7 +40,9 @@ module cpg_bus_rd_fv #(
   localparam RW = `CPG_RING_W;
   localparam AW = `CPG_BEAT_ADDR_W;
   localparam DW = `CPG_AXI_DATA_W;
+  localparam NQ = NC * `CPG_RD_DEPTH;
   localparam QD = 4;
+  localparam RQ = 8;
 
   wire [   NC-1:0] rd_req_ready;
   wire [   NC-1:0] rd_data_valid;
@@ -102,8 +105,9 @@ module cpg_bus_rd_fv #(
 
   always @(*) assume (rst_n == started_reg);
 
-  // the followed client, fixed from the start
-  reg [1:0] watch_reg;
+  // the followed slot, fixed from the start
+  reg  [3:0] watch_reg;
+  wire [1:0] watch_client = watch_reg[3:2];
 
   always @(posedge clk) watch_reg <= watch_in;
 
@@ -136,11 +140,13 @@ module cpg_bus_rd_fv #(
   end
 
   // The table answers each taken operation once. A taken read has 1 to 32
-  // beats in at most two parts.
+  // beats in at most two parts. The slot of an operation is the one the
+  // table port holds it for.
   reg        op_open_reg;
   reg        op_lookup_reg;
-  reg  [1:0] op_client_reg;
+  reg  [3:0] op_slot_reg;
 
+  wire [3:0] port_slot = u_dut.u_port.client_reg;
   wire       op_take = op_valid && op_ready;
   wire       taken = res_valid && op_lookup_reg && res_status == `CPG_TRES_TAKEN;
   wire [6:0] taken_beats = {1'b0, res_first_beats} + {1'b0, res_second_beats};
@@ -151,7 +157,7 @@ module cpg_bus_rd_fv #(
     else if (res_valid) op_open_reg <= 1'b0;
     if (op_take) begin
       op_lookup_reg <= !op_commit;
-      op_client_reg <= op_ring[1:0];
+      op_slot_reg   <= port_slot;
     end
   end
 
@@ -161,13 +167,15 @@ module cpg_bus_rd_fv #(
     if (taken) assume (res_first_beats != 0 && taken_beats <= 7'd32);
   end
 
-  // Taken requests in issue order, with their length and whether they are
-  // the followed client's, so each burst can be given its request.
-  reg  [   6:0] req_beats_reg                                    [0:QD-1];
-  reg  [QD-1:0] req_watch_reg;
-  reg  [   1:0] req_wr_reg;
-  reg  [   1:0] req_rd_reg;
-  reg  [   2:0] req_level_reg;
+  // Taken requests in issue order, with their length, their client and
+  // whether they are the followed slot's, so each burst can be given its
+  // request.
+  reg  [   6:0] req_beats_reg                                    [0:RQ-1];
+  reg  [   1:0] req_client_reg                                   [0:RQ-1];
+  reg  [RQ-1:0] req_watch_reg;
+  reg  [   2:0] req_wr_reg;
+  reg  [   2:0] req_rd_reg;
+  reg  [   3:0] req_level_reg;
   reg  [   6:0] req_done_reg;
 
   reg           ar_hold_reg;
@@ -177,30 +185,32 @@ module cpg_bus_rd_fv #(
   wire [   4:0] ar_beats = {1'b0, ar_len} + 5'd1;
   wire [   6:0] head_beats = req_beats_reg[req_rd_reg];
   wire          head_watch = req_watch_reg[req_rd_reg];
+  wire [   1:0] head_client = req_client_reg[req_rd_reg];
   wire [   6:0] head_done_next = req_done_reg + {2'd0, ar_beats};
   wire          head_end = head_done_next == head_beats;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_wr_reg    <= 2'd0;
-      req_rd_reg    <= 2'd0;
-      req_level_reg <= 3'd0;
+      req_wr_reg    <= 3'd0;
+      req_rd_reg    <= 3'd0;
+      req_level_reg <= 4'd0;
       req_done_reg  <= 7'd0;
     end else begin
       if (taken) begin
         req_beats_reg[req_wr_reg] <= taken_beats;
-        req_watch_reg[req_wr_reg] <= op_client_reg == watch_reg;
-        req_wr_reg <= req_wr_reg + 2'd1;
+        req_client_reg[req_wr_reg] <= op_slot_reg[3:2];
+        req_watch_reg[req_wr_reg] <= op_slot_reg == watch_reg;
+        req_wr_reg <= req_wr_reg + 3'd1;
       end
       if (ar_new) begin
         req_done_reg <= head_end ? 7'd0 : head_done_next;
-        if (head_end) req_rd_reg <= req_rd_reg + 2'd1;
+        if (head_end) req_rd_reg <= req_rd_reg + 3'd1;
       end
       req_level_reg <= req_level_reg + taken - (ar_new && head_end);
     end
   end
 
-  // the followed client's request: next address, beats left in this part,
+  // the followed slot's request: next address, beats left in this part,
   // the second part, its entry count and its error
   reg w_open_reg;
   reg [AW-1:0] w_addr_reg;
@@ -220,6 +230,7 @@ module cpg_bus_rd_fv #(
 
   // bursts presented on AR, with the request they belong to
   reg [3:0] burst_len_reg[0:QD-1];
+  reg [1:0] burst_client_reg[0:QD-1];
   reg [QD-1:0] burst_watch_reg;
   reg [QD-1:0] burst_end_reg;
   reg [1:0] burst_wr_reg;
@@ -228,6 +239,7 @@ module cpg_bus_rd_fv #(
   reg [3:0] beat_reg;
 
   wire beat_watch = burst_watch_reg[burst_rd_reg];
+  wire [1:0] beat_client = burst_client_reg[burst_rd_reg];
   wire beat_end = burst_end_reg[burst_rd_reg] && r_last;
   wire r_end = r_valid && r_last;
 
@@ -242,6 +254,7 @@ module cpg_bus_rd_fv #(
       ar_hold_reg <= ar_valid && !ar_ready;
       if (ar_new) begin
         burst_len_reg[burst_wr_reg] <= ar_len;
+        burst_client_reg[burst_wr_reg] <= head_client;
         burst_watch_reg[burst_wr_reg] <= head_watch;
         burst_end_reg[burst_wr_reg] <= head_end;
         burst_wr_reg <= burst_wr_reg + 2'd1;
@@ -261,20 +274,20 @@ module cpg_bus_rd_fv #(
   end
 
   // completed requests not yet committed, and those ahead of the followed one
-  reg  [2:0] uncommitted_reg;
-  reg  [2:0] ahead_reg;
+  reg  [4:0] uncommitted_reg;
+  reg  [4:0] ahead_reg;
 
   wire       commit_take = op_take && op_commit;
-  wire       w_commit = commit_take && op_ring[1:0] == watch_reg;
+  wire       w_commit = commit_take && port_slot == watch_reg;
   wire       req_end = r_valid && beat_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       w_open_reg      <= 1'b0;
       w_finished_reg  <= 1'b0;
-      uncommitted_reg <= 3'd0;
+      uncommitted_reg <= 5'd0;
     end else begin
-      if (taken && op_client_reg == watch_reg) begin
+      if (taken && op_slot_reg == watch_reg) begin
         w_open_reg     <= 1'b1;
         w_finished_reg <= 1'b0;
         w_addr_reg     <= res_addr;
@@ -299,21 +312,21 @@ module cpg_bus_rd_fv #(
         w_finished_reg <= 1'b1;
         ahead_reg      <= uncommitted_reg - commit_take;
       end else if (commit_take && !w_commit && ahead_reg != 0) begin
-        ahead_reg <= ahead_reg - 3'd1;
+        ahead_reg <= ahead_reg - 5'd1;
       end
       if (w_commit) w_open_reg <= 1'b0;
       uncommitted_reg <= uncommitted_reg + req_end - commit_take;
     end
   end
 
-  // clients holding a taken request, from their result to their commit
-  reg [NC-1:0] held_reg;
+  // slots holding a taken request, from their result to their commit
+  reg [NQ-1:0] held_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) held_reg <= {NC{1'b0}};
+    if (!rst_n) held_reg <= {NQ{1'b0}};
     else begin
-      if (taken) held_reg[op_client_reg] <= 1'b1;
-      if (commit_take) held_reg[op_ring[1:0]] <= 1'b0;
+      if (taken) held_reg[op_slot_reg] <= 1'b1;
+      if (commit_take) held_reg[port_slot] <= 1'b0;
     end
   end
 
@@ -322,82 +335,101 @@ module cpg_bus_rd_fv #(
   // and the issue queue, and bursts presented are the tracker less a burst
   // just loaded. These invariants make the data and commit proofs close by
   // induction.
-  localparam ISSUE_W = 2 + AW + 6 + 6 + AW;
+  localparam ISSUE_W = 4 + AW + 6 + 6 + AW;
 
-  wire    [        2:0] issue_count = u_dut.u_issue.count_reg;
-  wire    [        1:0] issue_rd = u_dut.u_issue.rd_ptr_reg;
-  wire    [        1:0] issue_wr = u_dut.u_issue.wr_ptr_reg;
-  wire    [        2:0] track_count = u_dut.u_track.count_reg;
-  wire    [        1:0] track_rd = u_dut.u_track.rd_ptr_reg;
-  wire    [        1:0] track_wr = u_dut.u_track.wr_ptr_reg;
-  wire    [        2:0] commit_count = u_dut.u_commit.count_reg;
-  wire    [        1:0] commit_rd = u_dut.u_commit.rd_ptr_reg;
-  wire    [        1:0] commit_wr = u_dut.u_commit.wr_ptr_reg;
-  wire    [        2:0] track_newest = u_dut.u_track.mem_reg[track_wr-2'd1];
-  wire                  gen_active = u_dut.gen_active_reg;
-  wire    [        1:0] gen_client = u_dut.gen_client_reg;
-  wire    [        6:0] gen_left = {1'b0, u_dut.gen_rem_reg} + {1'b0, u_dut.gen_second_reg};
-  wire                  new_ends = ar_new && track_newest[0];
-  wire                  new_joins = ar_new && !track_newest[0];
-  wire    [        2:0] gen_pos = {2'd0, new_ends};
-  wire    [        2:0] issue_pos = gen_pos + {2'd0, gen_active};
-  wire    [        6:0] head_left = head_beats - req_done_reg;
-  wire                  port_commit = u_dut.u_port.valid_reg && u_dut.u_port.commit_reg;
-  integer               i;
-  reg                   w_pending;
-  reg                   w_ended;
+  wire [2:0] issue_count = u_dut.u_issue.count_reg;
+  wire [1:0] issue_rd = u_dut.u_issue.rd_ptr_reg;
+  wire [1:0] issue_wr = u_dut.u_issue.wr_ptr_reg;
+  wire [2:0] track_count = u_dut.u_track.count_reg;
+  wire [1:0] track_rd = u_dut.u_track.rd_ptr_reg;
+  wire [1:0] track_wr = u_dut.u_track.wr_ptr_reg;
+  wire [4:0] commit_count = u_dut.u_commit.count_reg;
+  wire [3:0] commit_rd = u_dut.u_commit.rd_ptr_reg;
+  wire [3:0] commit_wr = u_dut.u_commit.wr_ptr_reg;
+  wire [4:0] track_newest = u_dut.u_track.mem_reg[track_wr-2'd1];
+  wire gen_active = u_dut.gen_active_reg;
+  wire [3:0] gen_slot = u_dut.gen_slot_reg;
+  wire [6:0] gen_left = {1'b0, u_dut.gen_rem_reg} + {1'b0, u_dut.gen_second_reg};
+  wire new_ends = ar_new && track_newest[0];
+  wire new_joins = ar_new && !track_newest[0];
+  wire [2:0] gen_pos = {2'd0, new_ends};
+  wire [2:0] issue_pos = gen_pos + {2'd0, gen_active};
+  wire [6:0] head_left = head_beats - req_done_reg;
+  wire port_busy = u_dut.u_port.valid_reg || u_dut.u_port.wait_reg;
+  wire port_commit = u_dut.u_port.valid_reg && u_dut.u_port.commit_reg;
+  integer i;
+  integer j;
+  reg w_pending;
+  reg w_ended;
 
-
-  // where each client's request is: issue queue, generator, tracker (its
-  // last burst) or waiting for its commit
-  wire    [ISSUE_W-1:0] issue_slot                                                          [0:3];
-  wire    [        1:0] issue_client                                                        [0:3];
-  wire    [        2:0] track_slot                                                          [0:3];
-  wire    [        1:0] commit_slot                                                         [0:3];
-  wire    [   4*NC-1:0] place_count;
-  wire    [        3:0] burst_len_at                                                        [0:3];
-  wire    [        6:0] req_beats_at                                                        [0:3];
+  // where each slot's request is: issue queue, generator, tracker (its last
+  // burst) or waiting for its commit
+  wire [ISSUE_W-1:0] issue_slot[0:3];
+  wire [3:0] issue_owner[0:3];
+  wire [4:0] track_slot[0:3];
+  wire [3:0] commit_slot[0:NQ-1];
+  wire [5*NQ-1:0] place_count;
+  wire [6:0] req_beats_at[0:RQ-1];
+  wire [1:0] req_client_at[0:RQ-1];
+  wire [RQ-1:0] req_watch_at;
+  reg [4:0] commit_places[0:NQ-1];
 
   genvar g, h;
 
   generate
+    // offsets sized to the pointers, so the sums wrap as the pointers do
     for (g = 0; g < 4; g = g + 1) begin : g_slot
-      assign issue_slot[g]   = u_dut.u_issue.mem_reg[issue_rd+g];
-      assign issue_client[g] = issue_slot[g][ISSUE_W-1-:2];
-      assign burst_len_at[g] = burst_len_reg[burst_rd_reg+g];
-      assign req_beats_at[g] = req_beats_reg[req_rd_reg+g];
-      assign track_slot[g]   = u_dut.u_track.mem_reg[track_rd+g];
-      assign commit_slot[g]  = u_dut.u_commit.mem_reg[commit_rd+g];
+      localparam [1:0] OFFSET = g;
+      assign issue_slot[g]  = u_dut.u_issue.mem_reg[issue_rd+OFFSET];
+      assign issue_owner[g] = issue_slot[g][ISSUE_W-1-:4];
+      assign track_slot[g]  = u_dut.u_track.mem_reg[track_rd+OFFSET];
     end
-    for (h = 0; h < NC; h = h + 1) begin : g_place
-      assign place_count[4*h+:4] = (gen_active && gen_client == h) +
-          (port_commit && u_dut.u_port.client_reg == h) +
-          (issue_count > 0 && issue_client[0] == h) + (issue_count > 1 && issue_client[1] == h) +
-          (issue_count > 2 && issue_client[2] == h) + (issue_count > 3 && issue_client[3] == h) +
-          (track_count > 0 && track_slot[0] == {h[1:0], 1'b1}) +
-          (track_count > 1 && track_slot[1] == {h[1:0], 1'b1}) +
-          (track_count > 2 && track_slot[2] == {h[1:0], 1'b1}) +
-          (track_count > 3 && track_slot[3] == {h[1:0], 1'b1}) +
-          (commit_count > 0 && commit_slot[0] == h) + (commit_count > 1 && commit_slot[1] == h) +
-          (commit_count > 2 && commit_slot[2] == h) + (commit_count > 3 && commit_slot[3] == h);
+    for (g = 0; g < RQ; g = g + 1) begin : g_req
+      localparam [2:0] OFFSET = g;
+      assign req_beats_at[g]  = req_beats_reg[req_rd_reg+OFFSET];
+      assign req_client_at[g] = req_client_reg[req_rd_reg+OFFSET];
+      assign req_watch_at[g]  = req_watch_reg[req_rd_reg+OFFSET];
+    end
+    for (g = 0; g < NQ; g = g + 1) begin : g_commit
+      localparam [3:0] OFFSET = g;
+      assign commit_slot[g] = u_dut.u_commit.mem_reg[commit_rd+OFFSET];
+    end
+    for (h = 0; h < NQ; h = h + 1) begin : g_place
+      assign place_count[5*h+:5] = (gen_active && gen_slot == h) +
+          (port_commit && port_slot == h) +
+          (issue_count > 0 && issue_owner[0] == h) + (issue_count > 1 && issue_owner[1] == h) +
+          (issue_count > 2 && issue_owner[2] == h) + (issue_count > 3 && issue_owner[3] == h) +
+          (track_count > 0 && track_slot[0] == {h[3:0], 1'b1}) +
+          (track_count > 1 && track_slot[1] == {h[3:0], 1'b1}) +
+          (track_count > 2 && track_slot[2] == {h[3:0], 1'b1}) +
+          (track_count > 3 && track_slot[3] == {h[3:0], 1'b1}) + commit_places[h];
     end
   endgenerate
 
   always @(*) begin
+    for (i = 0; i < NQ; i = i + 1) begin
+      commit_places[i] = 5'd0;
+      for (j = 0; j < NQ; j = j + 1) begin
+        if (j < commit_count && commit_slot[j] == i[3:0])
+          commit_places[i] = commit_places[i] + 5'd1;
+      end
+    end
     w_pending = 1'b0;
     for (i = 0; i < 4; i = i + 1) begin
       if (i < burst_level_reg && burst_watch_reg[burst_rd_reg+i[1:0]]) w_pending = 1'b1;
-      if (i < req_level_reg && req_watch_reg[req_rd_reg+i[1:0]]) w_pending = 1'b1;
+    end
+    for (i = 0; i < RQ; i = i + 1) begin
+      if (i < req_level_reg && req_watch_at[i]) w_pending = 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n && (CHECK_DATA || CHECK_COMMIT)) begin
-      for (i = 0; i < NC; i = i + 1) assert (place_count[4*i+:4] == {3'd0, held_reg[i]});
+      for (i = 0; i < NQ; i = i + 1) assert (place_count[5*i+:5] == {4'd0, held_reg[i]});
       assert (issue_count <= 3'd4 && issue_wr == issue_rd + issue_count[1:0]);
       assert (track_count <= 3'd4 && track_wr == track_rd + track_count[1:0]);
-      assert (commit_count <= 3'd4 && commit_wr == commit_rd + commit_count[1:0]);
-      assert (req_level_reg <= NC && req_wr_reg == req_rd_reg + req_level_reg[1:0]);
+      assert (commit_count <= NQ && commit_wr == commit_rd + commit_count[3:0]);
+      assert (req_level_reg <= 4'd6 && req_wr_reg == req_rd_reg + req_level_reg[2:0]);
       assert (burst_wr_reg == burst_rd_reg + burst_level_reg[1:0]);
       if (ar_hold_reg) assert (ar_valid && burst_level_reg != 0);
       if (ar_hold_reg) assert (burst_len_reg[burst_wr_reg-2'd1] == ar_len);
@@ -408,30 +440,29 @@ module cpg_bus_rd_fv #(
       assert (!(u_dut.u_port.valid_reg && u_dut.u_port.wait_reg));
       if (u_dut.u_port.wait_reg) begin
         assert (op_lookup_reg == !u_dut.u_port.commit_reg);
-        assert (op_client_reg == u_dut.u_port.client_reg);
+        assert (op_slot_reg == port_slot);
       end
-      if (u_dut.u_port.valid_reg || u_dut.u_port.wait_reg) begin
-        assert (u_dut.u_port.ring_reg[1:0] == u_dut.u_port.client_reg);
-        assert (!u_dut.zero_done_reg[u_dut.u_port.client_reg]);
+      if (port_busy) assert (u_dut.u_port.ring_reg[1:0] == port_slot[3:2]);
+      if (port_commit) assert (held_reg[port_slot]);
+      if (u_dut.u_port.wait_reg && u_dut.u_port.commit_reg) assert (!held_reg[port_slot]);
+      if (port_busy && !u_dut.u_port.commit_reg) begin
+        assert (!held_reg[port_slot]);
+        assert (u_dut.used_reg[port_slot[3:2]] != 3'd4);
+        assert (port_slot[1:0] == u_dut.alloc_reg[port_slot[3:2]]);
+        assert (issue_count < 3'd4);
       end
+
+      // slots of each client: those in use follow the oldest one, and every
+      // held slot is in use and not yet done
       for (i = 0; i < NC; i = i + 1) begin
-        if (held_reg[i]) assert (u_dut.ctx_ring_reg[i][1:0] == i[1:0] && u_dut.client_busy_reg[i]);
-        if (u_dut.ctx_error_reg[i]) begin
-          assert (held_reg[i] || (u_dut.u_port.wait_reg && u_dut.u_port.commit_reg &&
-              u_dut.u_port.client_reg == i[1:0]));
+        assert (u_dut.used_reg[i] <= 3'd4);
+        assert (u_dut.alloc_reg[i] == u_dut.oldest_reg[i] + u_dut.used_reg[i][1:0]);
+      end
+      for (i = 0; i < NQ; i = i + 1) begin
+        if (held_reg[i]) begin
+          assert (u_dut.slot_ring_reg[i][1:0] == i[3:2] && !u_dut.slot_done_reg[i]);
+          assert ({1'b0, i[1:0] - u_dut.oldest_reg[i[3:2]]} < u_dut.used_reg[i[3:2]]);
         end
-      end
-      if (port_commit) assert (held_reg[u_dut.u_port.client_reg]);
-      if (u_dut.u_port.wait_reg && u_dut.u_port.commit_reg) begin
-        assert (!held_reg[u_dut.u_port.client_reg] &&
-            u_dut.client_busy_reg[u_dut.u_port.client_reg]);
-      end
-      assert ((u_dut.zero_done_reg & ~rd_req_ready) == 0 && (u_dut.zero_done_reg & held_reg) == 0);
-      if ((u_dut.u_port.valid_reg || u_dut.u_port.wait_reg) && !u_dut.u_port.commit_reg) begin
-        assert (!held_reg[u_dut.u_port.client_reg]);
-        assert (u_dut.client_busy_reg[u_dut.u_port.client_reg]);
-        assert (!u_dut.zero_done_reg[u_dut.u_port.client_reg] &&
-            !rd_req_ready[u_dut.u_port.client_reg]);
       end
 
       // bursts
@@ -439,13 +470,14 @@ module cpg_bus_rd_fv #(
       for (i = 0; i < 4; i = i + 1) begin
         if (i < burst_level_reg) begin
           assert (track_slot[i][0] == burst_end_reg[burst_rd_reg+i[1:0]]);
-          assert ((track_slot[i][2:1] == watch_reg) == burst_watch_reg[burst_rd_reg+i[1:0]]);
-          assert (held_reg[track_slot[i][2:1]]);
+          assert ((track_slot[i][4:1] == watch_reg) == burst_watch_reg[burst_rd_reg+i[1:0]]);
+          assert (track_slot[i][4:3] == burst_client_reg[burst_rd_reg+i[1:0]]);
+          assert (held_reg[track_slot[i][4:1]]);
         end
         if (i < track_count && !track_slot[i][0]) begin
           if (i + 1 < track_count)
-            assert (track_slot[(i+1)%4][2:1] == track_slot[i][2:1]);
-            else assert (gen_active && gen_client == track_slot[i][2:1]);
+            assert (track_slot[(i+1)%4][4:1] == track_slot[i][4:1]);
+            else assert (gen_active && gen_slot == track_slot[i][4:1]);
         end
       end
       if (burst_level_reg != 0) assert (beat_reg <= burst_len_reg[burst_rd_reg]);
@@ -456,39 +488,44 @@ module cpg_bus_rd_fv #(
           if (burst_end_reg[burst_rd_reg+i[1:0]]) w_ended = 1'b1;
         end
       end
-      for (i = 0; i < 4; i = i + 1) begin
+      for (i = 0; i < RQ; i = i + 1) begin
         if (i < req_level_reg) begin
           assert (req_beats_at[i] != 0 && req_beats_at[i] <= 7'd32);
-          if (req_watch_reg[req_rd_reg+i[1:0]]) assert (!w_ended);
+          if (req_watch_at[i]) assert (!w_ended);
         end
       end
       if (req_level_reg != 0) assert (req_done_reg < head_beats);
-      if (ar_new) assert (held_reg[track_newest[2:1]]);
+      if (ar_new) assert (held_reg[track_newest[4:1]]);
 
       // requests
-      assert (req_level_reg == gen_pos + {2'd0, gen_active} + issue_count);
-      if (new_joins) assert (gen_active && gen_client == track_newest[2:1]);
-      if (ar_new) assert ((track_newest[2:1] == watch_reg) == head_watch);
+      assert ({1'b0, req_level_reg} == {2'd0, gen_pos} + {4'd0, gen_active} + {2'd0, issue_count});
+      if (new_joins) assert (gen_active && gen_slot == track_newest[4:1]);
+      if (ar_new) begin
+        assert ((track_newest[4:1] == watch_reg) == head_watch);
+        assert (track_newest[4:3] == head_client);
+      end
       if (new_ends) assert (head_left == {2'd0, ar_beats});
       if (new_joins) assert (head_left == {2'd0, ar_beats} + gen_left);
       if (!ar_new && !gen_active) assert (req_done_reg == 0);
       if (gen_active) begin
-        assert (held_reg[gen_client]);
-        assert ((gen_client == watch_reg) == req_watch_reg[req_rd_reg+gen_pos[1:0]]);
+        assert (held_reg[gen_slot]);
+        assert ((gen_slot == watch_reg) == req_watch_at[gen_pos]);
+        assert (gen_slot[3:2] == req_client_at[gen_pos]);
         if (!ar_new) assert (head_left == gen_left);
         if (new_ends) assert (req_beats_at[1] == gen_left);
         assert (u_dut.gen_rem_reg != 0);
       end
       for (i = 0; i < 4; i = i + 1) begin
         if (i < issue_count) begin
-          assert (held_reg[issue_client[i]]);
+          assert (held_reg[issue_owner[i]]);
           assert (issue_slot[i][AW+11-:6] != 0);
-          assert ((issue_client[i] == watch_reg) == req_watch_reg[req_rd_reg+issue_pos[1:0]+i[1:0]]);
-          assert (req_beats_at[issue_pos[1:0]+i[1:0]] ==
+          assert ((issue_owner[i] == watch_reg) == req_watch_at[issue_pos+i[2:0]]);
+          assert (issue_owner[i][3:2] == req_client_at[issue_pos+i[2:0]]);
+          assert (req_beats_at[issue_pos+i[2:0]] ==
               {1'b0, issue_slot[i][AW+11-:6]} + {1'b0, issue_slot[i][AW+5-:6]});
           if (issue_pos + i[2:0] == 0) assert (req_done_reg == 0);
-          if (issue_client[i] == watch_reg) begin
-            if (CHECK_ADDR) assert (issue_slot[i][ISSUE_W-3-:AW] == w_addr_reg);
+          if (issue_owner[i] == watch_reg) begin
+            if (CHECK_ADDR) assert (issue_slot[i][ISSUE_W-5-:AW] == w_addr_reg);
             assert (issue_slot[i][AW+11-:6] == w_part_reg);
             assert (issue_slot[i][AW+5-:6] == w_second_reg);
             if (CHECK_ADDR) assert (issue_slot[i][AW-1:0] == w_base_reg);
@@ -496,8 +533,8 @@ module cpg_bus_rd_fv #(
         end
       end
 
-      // the followed client's request
-      if (gen_active && gen_client == watch_reg) begin
+      // the followed slot's request
+      if (gen_active && gen_slot == watch_reg) begin
         if (CHECK_ADDR) assert (u_dut.gen_base_reg == w_base_reg);
         if (new_joins) begin
           if (CHECK_ADDR) assert (u_dut.gen_addr_reg == w_addr_next);
@@ -509,16 +546,16 @@ module cpg_bus_rd_fv #(
       end
       assert (w_open_reg == held_reg[watch_reg]);
       if (w_open_reg) begin
-        assert (u_dut.ctx_count_reg[watch_reg] == w_count_reg);
-        assert (u_dut.ctx_error_reg[watch_reg] == w_error_reg);
-        if (w_error_reg) assert (u_dut.ctx_resp_reg[watch_reg] == w_resp_reg && w_resp_reg[1]);
+        assert (u_dut.slot_count_reg[watch_reg] == w_count_reg);
+        assert (u_dut.slot_error_reg[watch_reg] == w_error_reg);
+        if (w_error_reg) assert (u_dut.slot_resp_reg[watch_reg] == w_resp_reg && w_resp_reg[1]);
         assert (w_finished_reg == !w_pending);
       end
       if (!w_open_reg) assert (!w_pending);
 
       // finished requests waiting for their commit
-      assert (uncommitted_reg == commit_count + {2'd0, port_commit});
-      for (i = 0; i < 4; i = i + 1) begin
+      assert (uncommitted_reg == commit_count + {4'd0, port_commit});
+      for (i = 0; i < NQ; i = i + 1) begin
         if (i < commit_count) begin
           assert (held_reg[commit_slot[i]]);
           if (w_open_reg && w_finished_reg) begin
@@ -528,15 +565,15 @@ module cpg_bus_rd_fv #(
           end
         end
       end
-      if (port_commit && u_dut.u_port.client_reg == watch_reg && w_open_reg) begin
+      if (port_commit && port_slot == watch_reg && w_open_reg) begin
         assert (u_dut.u_port.size_reg == w_count_reg);
         assert (u_dut.u_port.resp_reg == (w_error_reg ? w_resp_reg : `CPG_AXI_RESP_OKAY));
       end
       if (port_commit) begin
         if (w_open_reg && w_finished_reg) begin
-          assert ((u_dut.u_port.client_reg == watch_reg) == (ahead_reg == 0));
+          assert ((port_slot == watch_reg) == (ahead_reg == 0));
         end else begin
-          assert (u_dut.u_port.client_reg != watch_reg);
+          assert (port_slot != watch_reg);
         end
       end
       if (w_open_reg && w_finished_reg) assert (ahead_reg < uncommitted_reg);
@@ -547,15 +584,19 @@ module cpg_bus_rd_fv #(
   reg          beat_valid_reg;
   reg          beat_watch_reg;
   reg          beat_end_reg;
+  reg [   1:0] beat_client_reg;
   reg [DW-1:0] beat_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) beat_valid_reg <= 1'b0;
     else beat_valid_reg <= r_valid;
-    beat_watch_reg <= beat_watch;
-    beat_end_reg   <= beat_end;
-    beat_data_reg  <= r_data;
+    beat_watch_reg  <= beat_watch;
+    beat_end_reg    <= beat_end;
+    beat_client_reg <= beat_client;
+    beat_data_reg   <= r_data;
   end
+
+  wire [NC-1:0] beat_onehot = {{(NC - 1) {1'b0}}, 1'b1} << beat_client_reg;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -571,7 +612,7 @@ module cpg_bus_rd_fv #(
     if (rst_n && CHECK_DATA) begin
       // every burst belongs to one request and stays within one of its parts,
       // at the next address of that part
-      if (op_take && !op_commit && op_ring[1:0] == watch_reg) assert (!w_open_reg);
+      if (op_take && !op_commit && port_slot == watch_reg) assert (!w_open_reg);
       if (ar_new) assert (req_level_reg != 0);
       if (ar_new) assert (head_done_next <= head_beats);
       if (w_burst) begin
@@ -582,13 +623,10 @@ module cpg_bus_rd_fv #(
 
       // each beat goes to its request's client only, with its data, and is
       // marked last at the end of the request
-      assert ((rd_data_valid & (rd_data_valid - 1'b1)) == 0);
-      assert ((rd_data_last & ~rd_data_valid) == 0);
-      assert (rd_data_valid[watch_reg] == (beat_valid_reg && beat_watch_reg));
-      if (beat_valid_reg && beat_watch_reg) begin
-        assert (rd_data_beat == beat_data_reg);
-        assert (rd_data_last[watch_reg] == beat_end_reg);
-      end
+      assert (rd_data_valid == (beat_valid_reg ? beat_onehot : {NC{1'b0}}));
+      assert (rd_data_last == (beat_valid_reg && beat_end_reg ? beat_onehot : {NC{1'b0}}));
+      if (beat_valid_reg) assert (rd_data_beat == beat_data_reg);
+      if (beat_valid_reg && beat_watch_reg) assert (beat_client_reg == watch_client);
       if (r_valid && beat_watch) assert (w_open_reg && !w_finished_reg);
     end
 

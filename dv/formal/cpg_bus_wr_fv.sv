@@ -29,6 +29,8 @@ module cpg_bus_wr_fv #(
 );
 
   localparam NC = `CPG_NUM_WR_CLIENTS;
+  // harness state for every value of a two-bit client number
+  localparam NP = 4;
   localparam RW = `CPG_RING_W;
   localparam BW = `CPG_WR_BEATS_W;
   localparam DW = `CPG_AXI_DATA_W;
@@ -95,16 +97,16 @@ module cpg_bus_wr_fv #(
   always @(*) assume (rst_n == started_reg);
 
   // clients hold a request until it is answered and tag their data
-  reg [NC-1:0] req_wait_reg;
-  reg [NC*RW-1:0] req_ring_reg;
-  reg [NC*BW-1:0] req_beats_reg;
+  reg [NP-1:0] req_wait_reg;
+  reg [NP*RW-1:0] req_ring_reg;
+  reg [NP*BW-1:0] req_beats_reg;
   integer c;
 
   always @(posedge clk) begin
-    if (!rst_n) req_wait_reg <= {NC{1'b0}};
-    else req_wait_reg <= wr_req_valid & ~wr_req_ready;
-    req_ring_reg  <= wr_req_ring;
-    req_beats_reg <= wr_req_beats;
+    if (!rst_n) req_wait_reg <= {NP{1'b0}};
+    else req_wait_reg <= {{(NP - NC) {1'b0}}, wr_req_valid & ~wr_req_ready};
+    req_ring_reg  <= {{((NP - NC) * RW) {1'b0}}, wr_req_ring};
+    req_beats_reg <= {{((NP - NC) * BW) {1'b0}}, wr_req_beats};
   end
 
   always @(*) begin
@@ -204,17 +206,17 @@ module cpg_bus_wr_fv #(
   end
 
   // records as the clients see them
-  reg  [NC-1:0] rec_open_reg;
-  reg  [NC-1:0] rec_error_reg;
-  reg  [BW-1:0] rec_beats_reg                                   [0:NC-1];
-  reg  [BW-1:0] acked_reg                                       [0:NC-1];
+  reg  [NP-1:0] rec_open_reg;
+  reg  [NP-1:0] rec_error_reg;
+  reg  [BW-1:0] rec_beats_reg                                   [0:NP-1];
+  reg  [BW-1:0] acked_reg                                       [0:NP-1];
 
   wire          commit_take = op_valid && op_ready && op_commit;
   wire [   1:0] commit_client = op_ring[RW-1-:2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rec_open_reg <= {NC{1'b0}};
+      rec_open_reg <= {NP{1'b0}};
     end else begin
       for (c = 0; c < NC; c = c + 1) begin
         if (wr_req_ready[c] && wr_req_accept[c]) begin
@@ -328,9 +330,9 @@ module cpg_bus_wr_fv #(
   reg [2:0] end_index;
   reg [2:0] order_index;
   reg [3:0] youngest;
-  reg [NC-1:0] in_commit;
-  reg [2:0] burst_count[0:NC-1];
-  reg [SW-1:0] open_beats[0:NC-1];
+  reg [NP-1:0] in_commit;
+  reg [2:0] burst_count[0:NP-1];
+  reg [SW-1:0] open_beats[0:NP-1];
   integer n, m;
 
   always @(*) begin
@@ -355,7 +357,7 @@ module cpg_bus_wr_fv #(
         if (m < track_count && open_burst[m][5:4] == open_burst[n][5:4]) youngest[n] = 1'b0;
       end
     end
-    for (m = 0; m < NC; m = m + 1) begin
+    for (m = 0; m < NP; m = m + 1) begin
       burst_count[m] = 3'd0;
       open_beats[m]  = {SW{1'b0}};
       for (n = 0; n < 4; n = n + 1) begin
@@ -371,7 +373,7 @@ module cpg_bus_wr_fv #(
     end
   end
 
-  wire [NC-1:0] record_taken = wr_req_ready & wr_req_accept;
+  wire [NP-1:0] record_taken = {{(NP - NC) {1'b0}}, wr_req_ready & wr_req_accept};
 
   always @(posedge clk) begin
     if (rst_n && CHECK_COMMIT) begin
