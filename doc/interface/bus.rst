@@ -284,10 +284,10 @@ software. The DMA writer fills entries and moves ``TAIL``, and software moves
      - 8
 
 ``NT`` is the target count (26 in the L1 build, 38 in the L1/L5 build). Every
-other id is unmapped. Ring 132 is stopped in bit 4 of ``RING_ERROR4``, like
-every ring in its bit of the global registers. Beat ``k`` of an entry is bytes ``16k`` to ``16k + 15``,
+other id is unmapped. Beat ``k`` of an entry is bytes ``16k`` to ``16k + 15``,
 little-endian, so for example prediction segment ``i`` of target 3 is read as
-two beats from ``BASE + 32i`` and ``BASE + 32i + 16``.
+two beats from ``BASE + 32i`` and ``BASE + 32i + 16``. A stop of ring 132 shows
+in bit 4 of ``RING_ERROR4``.
 
 Ring table registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -434,9 +434,9 @@ done, including a refused one, and a refused request's done waits for those of
 the client's earlier requests. The beats of a later request may arrive before
 the done of an earlier one. A request for a ``BUSY`` ring still waits, and the
 client's later requests wait behind it. For example, cpg_pred may ask for
-targets 3, 7, 12 and 20 in four consecutive requests, and it gets the beats of
-target 3 first and then those of target 7, followed by the dones in the same
-order.
+targets 3, 7, 12 and 20 in four consecutive requests. The beats of target 3
+then come before those of target 7, and the done of target 3 comes before the
+done of target 7, though it may come after some of target 7's beats.
 
 Writing an output ring
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -516,10 +516,9 @@ requires. After a reset no burst, beat or response is owed in either direction,
 and every client request is forgotten. The ring table is cleared to zero by a
 sweep that takes one cycle per ring after the release. Ring-table accesses,
 ring moves and DMA requests wait until it is done, so the first access after a
-reset already
-sees every field at 0, and ``AWVALID``, ``WVALID`` and ``ARVALID`` stay low from
-the moment ``rst_n`` falls until the sweep is over. Memory contents are not
-touched.
+reset already sees every field at 0, and ``AWVALID``, ``WVALID`` and
+``ARVALID`` stay low from the moment ``rst_n`` falls until the sweep is over.
+Memory contents are not touched.
 
 Ring move
 ---------
