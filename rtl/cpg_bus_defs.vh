@@ -46,9 +46,11 @@
 `define CPG_RING_PTR_W 16
 `define CPG_BEAT_ADDR_W 36
 
-// read requests in flight per client
+// read requests in flight per client, and taken requests in flight in all
 `define CPG_RD_DEPTH 4
 `define CPG_RD_SLOT_W 2
+`define CPG_RD_TAKEN_MAX 8
+`define CPG_RD_TAKEN_W 4
 
 // table operations
 `define CPG_TOP_W 3

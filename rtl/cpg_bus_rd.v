@@ -4,7 +4,7 @@
 // the entry count and the address range and marks the ring busy. Each client
 // may have four requests in flight, and every answered request holds one of
 // the client's four slots until its done has been sent, so dones leave in
-// request order. Taken requests queue for the address generator, which cuts
+// request order. At most eight taken requests are in flight in all. Taken requests queue for the address generator, which cuts
 // each one into bursts at 16 beats, 4 KB boundaries and the ring's end. Read
 // data comes back in burst order on one ID, so a small FIFO of issued bursts
 // routes each beat to its client and slot, and the last beat of a request
@@ -67,21 +67,26 @@ module cpg_bus_rd (
   localparam ISSUE_W = QW + AW + 6 + 6 + AW;
   localparam TRACK_W = QW + 1;
   localparam [SW:0] DEPTH = `CPG_RD_DEPTH;
+  localparam TW = `CPG_RD_TAKEN_W;
+  localparam [TW-1:0] TAKEN_MAX = `CPG_RD_TAKEN_MAX;
+
+  // taken requests not yet committed
+  reg  [     TW-1:0] taken_count_reg;
 
   // per-client state
   reg  [     NC-1:0] asking_reg;
   reg  [     NC-1:0] wait_reg;
-  reg  [       SW:0] used_reg       [0:NC-1];
-  reg  [     SW-1:0] alloc_reg      [0:NC-1];
-  reg  [     SW-1:0] oldest_reg     [0:NC-1];
-  reg  [     NW-1:0] done_count_reg [0:NC-1];
+  reg  [       SW:0] used_reg        [0:NC-1];
+  reg  [     SW-1:0] alloc_reg       [0:NC-1];
+  reg  [     SW-1:0] oldest_reg      [0:NC-1];
+  reg  [     NW-1:0] done_count_reg  [0:NC-1];
 
   // per-slot state, slot {client, index}
   reg  [     NQ-1:0] slot_done_reg;
   reg  [     NQ-1:0] slot_error_reg;
-  reg  [     RW-1:0] slot_ring_reg  [0:NQ-1];
-  reg  [     NW-1:0] slot_count_reg [0:NQ-1];
-  reg  [        1:0] slot_resp_reg  [0:NQ-1];
+  reg  [     RW-1:0] slot_ring_reg   [0:NQ-1];
+  reg  [     NW-1:0] slot_count_reg  [0:NQ-1];
+  reg  [        1:0] slot_resp_reg   [0:NQ-1];
 
   // table port
   wire               port_free;
@@ -123,13 +128,13 @@ module cpg_bus_rd (
   wire               commit_pop;
   wire [     QW-1:0] commit_slot;
 
-  // The commit queue holds one entry per slot at most, so it never fills, and
-  // the issue queue is kept from filling by holding lookups back.
+  // The commit queue holds one entry per taken request at most, so it never
+  // fills, and the issue queue is kept from filling by holding lookups back.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        2:0] issue_count;
   wire [        2:0] track_count;
   wire               commit_ready;
-  wire [       QW:0] commit_count;
+  wire [     TW-1:0] commit_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // lookup choice
@@ -164,7 +169,7 @@ module cpg_bus_rd (
     candidate  = last_client;
     for (i = NC; i >= 1; i = i - 1) begin
       candidate = last_client + i[CW-1:0];
-      if (eligible[candidate] && issue_ready) begin
+      if (eligible[candidate] && issue_ready && (taken_count_reg != TAKEN_MAX)) begin
         pick_valid = 1'b1;
         pick       = candidate;
       end
@@ -225,12 +230,13 @@ module cpg_bus_rd (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      asking_reg     <= {NC{1'b0}};
-      wait_reg       <= {NC{1'b0}};
-      rd_req_ready   <= {NC{1'b0}};
-      rd_done_valid  <= {NC{1'b0}};
-      slot_done_reg  <= {NQ{1'b0}};
-      slot_error_reg <= {NQ{1'b0}};
+      asking_reg      <= {NC{1'b0}};
+      wait_reg        <= {NC{1'b0}};
+      rd_req_ready    <= {NC{1'b0}};
+      rd_done_valid   <= {NC{1'b0}};
+      slot_done_reg   <= {NQ{1'b0}};
+      slot_error_reg  <= {NQ{1'b0}};
+      taken_count_reg <= {TW{1'b0}};
       for (i = 0; i < NC; i = i + 1) begin
         used_reg[i]   <= {(SW + 1) {1'b0}};
         alloc_reg[i]  <= {SW{1'b0}};
@@ -262,6 +268,12 @@ module cpg_bus_rd (
 
       if (res_valid && op_commit) begin
         slot_done_reg[port_slot] <= 1'b1;
+      end
+
+      if (taken && !(res_valid && op_commit)) begin
+        taken_count_reg <= taken_count_reg + 1'b1;
+      end else if (!taken && res_valid && op_commit) begin
+        taken_count_reg <= taken_count_reg - 1'b1;
       end
 
       for (i = 0; i < NC; i = i + 1) begin
@@ -419,8 +431,8 @@ module cpg_bus_rd (
   // requests waiting for their table update
   cpg_fifo_sync #(
       .WIDTH  (QW),
-      .DEPTH  (NQ),
-      .COUNT_W(QW + 1)
+      .DEPTH  (`CPG_RD_TAKEN_MAX),
+      .COUNT_W(TW)
   ) u_commit (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -427,7 +427,8 @@ Requests for different rings overlap freely.
 
 A client may have up to four requests in flight, counted from ``rd_req_ready``
 to ``rd_done_valid``. It can offer its next request as soon as the one before
-has been taken, and the bus takes it while fewer than four are in flight. The
+has been taken, and the bus takes it while fewer than four of the client's
+requests and fewer than eight taken requests of all clients are in flight. The
 beats and dones of one client come back in the order of its requests, so the
 client matches them to its requests by counting. Every answered request has a
 done, including a refused one, and a refused request's done waits for those of

@@ -41,6 +41,7 @@ module cpg_bus_rd_fv #(
   localparam AW = `CPG_BEAT_ADDR_W;
   localparam DW = `CPG_AXI_DATA_W;
   localparam NQ = NC * `CPG_RD_DEPTH;
+  localparam NT = `CPG_RD_TAKEN_MAX;
   localparam QD = 4;
   localparam RQ = 8;
 
@@ -343,9 +344,9 @@ module cpg_bus_rd_fv #(
   wire [2:0] track_count = u_dut.u_track.count_reg;
   wire [1:0] track_rd = u_dut.u_track.rd_ptr_reg;
   wire [1:0] track_wr = u_dut.u_track.wr_ptr_reg;
-  wire [4:0] commit_count = u_dut.u_commit.count_reg;
-  wire [3:0] commit_rd = u_dut.u_commit.rd_ptr_reg;
-  wire [3:0] commit_wr = u_dut.u_commit.wr_ptr_reg;
+  wire [3:0] commit_count = u_dut.u_commit.count_reg;
+  wire [2:0] commit_rd = u_dut.u_commit.rd_ptr_reg;
+  wire [2:0] commit_wr = u_dut.u_commit.wr_ptr_reg;
   wire [4:0] track_newest = u_dut.u_track.mem_reg[track_wr-2'd1];
   wire gen_active = u_dut.gen_active_reg;
   wire [3:0] gen_slot = u_dut.gen_slot_reg;
@@ -367,12 +368,13 @@ module cpg_bus_rd_fv #(
   wire [ISSUE_W-1:0] issue_slot[0:3];
   wire [3:0] issue_owner[0:3];
   wire [4:0] track_slot[0:3];
-  wire [3:0] commit_slot[0:NQ-1];
+  wire [3:0] commit_slot[0:NT-1];
   wire [5*NQ-1:0] place_count;
   wire [6:0] req_beats_at[0:RQ-1];
   wire [1:0] req_client_at[0:RQ-1];
   wire [RQ-1:0] req_watch_at;
-  reg [4:0] commit_places[0:NQ-1];
+  reg [3:0] commit_places[0:NQ-1];
+  reg [4:0] held_count;
 
   genvar g, h;
 
@@ -390,8 +392,8 @@ module cpg_bus_rd_fv #(
       assign req_client_at[g] = req_client_reg[req_rd_reg+OFFSET];
       assign req_watch_at[g]  = req_watch_reg[req_rd_reg+OFFSET];
     end
-    for (g = 0; g < NQ; g = g + 1) begin : g_commit
-      localparam [3:0] OFFSET = g;
+    for (g = 0; g < NT; g = g + 1) begin : g_commit
+      localparam [2:0] OFFSET = g;
       assign commit_slot[g] = u_dut.u_commit.mem_reg[commit_rd+OFFSET];
     end
     for (h = 0; h < NQ; h = h + 1) begin : g_place
@@ -402,17 +404,19 @@ module cpg_bus_rd_fv #(
           (track_count > 0 && track_slot[0] == {h[3:0], 1'b1}) +
           (track_count > 1 && track_slot[1] == {h[3:0], 1'b1}) +
           (track_count > 2 && track_slot[2] == {h[3:0], 1'b1}) +
-          (track_count > 3 && track_slot[3] == {h[3:0], 1'b1}) + commit_places[h];
+          (track_count > 3 && track_slot[3] == {h[3:0], 1'b1}) + {1'b0, commit_places[h]};
     end
   endgenerate
 
   always @(*) begin
+    held_count = 5'd0;
     for (i = 0; i < NQ; i = i + 1) begin
-      commit_places[i] = 5'd0;
-      for (j = 0; j < NQ; j = j + 1) begin
+      commit_places[i] = 4'd0;
+      for (j = 0; j < NT; j = j + 1) begin
         if (j < commit_count && commit_slot[j] == i[3:0])
-          commit_places[i] = commit_places[i] + 5'd1;
+          commit_places[i] = commit_places[i] + 4'd1;
       end
+      held_count = held_count + {4'd0, held_reg[i]};
     end
     w_pending = 1'b0;
     for (i = 0; i < 4; i = i + 1) begin
@@ -428,7 +432,10 @@ module cpg_bus_rd_fv #(
       for (i = 0; i < NQ; i = i + 1) assert (place_count[5*i+:5] == {4'd0, held_reg[i]});
       assert (issue_count <= 3'd4 && issue_wr == issue_rd + issue_count[1:0]);
       assert (track_count <= 3'd4 && track_wr == track_rd + track_count[1:0]);
-      assert (commit_count <= NQ && commit_wr == commit_rd + commit_count[3:0]);
+      assert (commit_count <= NT && commit_wr == commit_rd + commit_count[2:0]);
+      assert ({1'b0, u_dut.taken_count_reg} == held_count +
+          {4'd0, u_dut.u_port.wait_reg && u_dut.u_port.commit_reg});
+      assert (u_dut.taken_count_reg <= NT);
       assert (req_level_reg <= 4'd6 && req_wr_reg == req_rd_reg + req_level_reg[2:0]);
       assert (burst_wr_reg == burst_rd_reg + burst_level_reg[1:0]);
       if (ar_hold_reg) assert (ar_valid && burst_level_reg != 0);
@@ -449,7 +456,7 @@ module cpg_bus_rd_fv #(
         assert (!held_reg[port_slot]);
         assert (u_dut.used_reg[port_slot[3:2]] != 3'd4);
         assert (port_slot[1:0] == u_dut.alloc_reg[port_slot[3:2]]);
-        assert (issue_count < 3'd4);
+        assert (issue_count < 3'd4 && u_dut.taken_count_reg < NT);
       end
 
       // slots of each client: those in use follow the oldest one, and every
@@ -554,8 +561,8 @@ module cpg_bus_rd_fv #(
       if (!w_open_reg) assert (!w_pending);
 
       // finished requests waiting for their commit
-      assert (uncommitted_reg == commit_count + {4'd0, port_commit});
-      for (i = 0; i < NQ; i = i + 1) begin
+      assert (uncommitted_reg == {1'b0, commit_count} + {4'd0, port_commit});
+      for (i = 0; i < NT; i = i + 1) begin
         if (i < commit_count) begin
           assert (held_reg[commit_slot[i]]);
           if (w_open_reg && w_finished_reg) begin
