@@ -375,6 +375,7 @@ module cpg_bus_rd_fv #(
   wire [RQ-1:0] req_watch_at;
   reg [3:0] commit_places[0:NQ-1];
   reg [4:0] held_count;
+  reg [2:0] track_ends;
 
   genvar g, h;
 
@@ -409,6 +410,10 @@ module cpg_bus_rd_fv #(
   endgenerate
 
   always @(*) begin
+    track_ends = 3'd0;
+    for (i = 0; i < 4; i = i + 1) begin
+      if (i < track_count && track_slot[i][0]) track_ends = track_ends + 3'd1;
+    end
     held_count = 5'd0;
     for (i = 0; i < NQ; i = i + 1) begin
       commit_places[i] = 4'd0;
@@ -436,6 +441,11 @@ module cpg_bus_rd_fv #(
       assert ({1'b0, u_dut.taken_count_reg} == held_count +
           {4'd0, u_dut.u_port.wait_reg && u_dut.u_port.commit_reg});
       assert (u_dut.taken_count_reg <= NT);
+
+      // The held requests add up to those in each place. This sum keeps the
+      // solver from having to count distinct slots to bound the queues.
+      assert (held_count == {2'd0, issue_count} + {4'd0, gen_active} + {2'd0, track_ends} +
+          {1'd0, commit_count} + {4'd0, port_commit});
       assert (req_level_reg <= 4'd6 && req_wr_reg == req_rd_reg + req_level_reg[2:0]);
       assert (burst_wr_reg == burst_rd_reg + burst_level_reg[1:0]);
       if (ar_hold_reg) assert (ar_valid && burst_level_reg != 0);
