@@ -31,7 +31,7 @@ addr: depth 2
 
 [engines]
 bursts: abc pdr
-transfers: smtbmc yices
+transfers: smtbmc bitwuzla
 addr: smtbmc bitwuzla
 
 [script]
