@@ -19,7 +19,11 @@
 ../../../rtl/cpg_loop_filter.v
 ../../../rtl/cpg_loop_integ.v
 ../../../rtl/cpg_loop_regs.v
+../../../rtl/cpg_loop_aiding.v
+../../../rtl/cpg_loop_record.v
 ../../../rtl/cpg_loop.v
 ../../checkers/cpg_fifo_sync_chk.sv
 ../../checkers/cpg_loop_chk.sv
+../../checkers/cpg_loop_aiding_chk.sv
+../../checkers/cpg_loop_record_chk.sv
 tb_loop.sv
