@@ -2,13 +2,12 @@
 //
 // Client requests are taken round-robin through a table lookup, which returns
 // the entry count and the address range and marks the ring busy. Each client
-// may have four requests in flight, and every answered request holds one of
-// the client's four slots until its done has been sent, so dones leave in
-// request order. At most eight taken requests are in flight in all. Taken requests queue for the address generator, which cuts
-// each one into bursts at 16 beats, 4 KB boundaries and the ring's end. Read
-// data comes back in burst order on one ID, so a small FIFO of issued bursts
-// routes each beat to its client and slot, and the last beat of a request
-// queues its commit to the table.
+// has four slots, and an answered request holds one until its done is sent, so
+// dones leave in request order (at most eight taken requests in flight in
+// all). Taken requests queue for the address generator, which cuts each one
+// into bursts at 16 beats, 4 KB boundaries and the ring's end, and a small FIFO
+// of issued bursts routes each returning beat to its slot and queues the
+// request's commit after its last beat.
 `include "cpg_defs.vh"
 `include "cpg_bus_defs.vh"
 
