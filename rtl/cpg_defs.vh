@@ -281,7 +281,6 @@
 `define CPG_IRQ_STEER 16
 `define CPG_IRQ_ACQ_SAT 17
 `define CPG_IRQ_FE_STATS 18
-`define CPG_IRQ_RESERVED_19 19
 
 // register regions (byte addresses)
 `define CPG_REGION_GLOBAL 16'h0000

@@ -131,9 +131,10 @@ that switch seconds ahead, and software's first steering segment would wait
 behind them. An AIDING with FLUSH therefore also empties the way for new
 segments. In the cycle after acceptance cpg_pred:
 
-* removes from the target's queue every segment whose switch tracking index
-  ``s`` is at or after the block's first sample, ``(s - 1024 b) mod 2^64 <
-  2^63``. Queued segments that switch earlier stay and are applied as usual;
+* removes from the target's queue every segment whose switch is in the
+  command's block or later, ``((s >> 10) - b) mod 2^32 < 2^31`` for the switch
+  tracking index ``s``. Queued segments that switch earlier stay and are
+  applied as usual;
 * drops the target's requests in flight, their entries lost, as when the target
   is disabled;
 * asks the bus to move the ``HEAD`` of the target's prediction ring to its
