@@ -7,7 +7,9 @@
 // all). Taken requests queue for the address generator, which cuts each one
 // into bursts at 16 beats, 4 KB boundaries and the ring's end, and a small FIFO
 // of issued bursts routes each returning beat to its slot and queues the
-// request's commit after its last beat.
+// request's commit after its last beat. A client whose request read nothing is
+// not served again until that request's done has left, so none of its later
+// beats can come before that done.
 `include "cpg_defs.vh"
 `include "cpg_bus_defs.vh"
 
@@ -75,6 +77,7 @@ module cpg_bus_rd (
   // per-client state
   reg  [     NC-1:0] asking_reg;
   reg  [     NC-1:0] wait_reg;
+  reg  [     NC-1:0] empty_owed_reg;
   reg  [       SW:0] used_reg        [0:NC-1];
   reg  [     SW-1:0] alloc_reg       [0:NC-1];
   reg  [     SW-1:0] oldest_reg      [0:NC-1];
@@ -153,7 +156,7 @@ module cpg_bus_rd (
   always @(*) begin
     for (i = 0; i < NC; i = i + 1) begin
       eligible[i] = rd_req_valid[i] & ~asking_reg[i] & ~wait_reg[i] & ~rd_req_ready[i] &
-          (used_reg[i] != DEPTH);
+          ~empty_owed_reg[i] & (used_reg[i] != DEPTH);
     end
   end
 
@@ -231,6 +234,7 @@ module cpg_bus_rd (
     if (!rst_n) begin
       asking_reg      <= {NC{1'b0}};
       wait_reg        <= {NC{1'b0}};
+      empty_owed_reg  <= {NC{1'b0}};
       rd_req_ready    <= {NC{1'b0}};
       rd_done_valid   <= {NC{1'b0}};
       slot_done_reg   <= {NQ{1'b0}};
@@ -280,6 +284,15 @@ module cpg_bus_rd (
           oldest_reg[i] <= oldest_reg[i] + 1'b1;
           slot_done_reg[oldest_slot[i]] <= 1'b0;
         end
+
+        // The request that read nothing is the client's newest, so it is done
+        // when the last slot in use is delivered.
+        if (answered && !taken && port_client == i[CW-1:0]) begin
+          empty_owed_reg[i] <= 1'b1;
+        end else if (deliver[i] && used_reg[i] == {{SW{1'b0}}, 1'b1}) begin
+          empty_owed_reg[i] <= 1'b0;
+        end
+
         if (answered && port_client == i[CW-1:0] && !deliver[i]) begin
           used_reg[i] <= used_reg[i] + 1'b1;
         end else if (deliver[i] && !(answered && port_client == i[CW-1:0])) begin

@@ -118,6 +118,7 @@ module cpg_bus_chk (
       integer group_q[$];
       integer beats_open;
       integer outstanding;
+      integer beats_ahead;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -126,6 +127,7 @@ module cpg_bus_chk (
           group_q.delete();
           beats_open  = 0;
           outstanding = 0;
+          beats_ahead = 0;
         end else begin
           if (rd_data_valid[c]) begin
             rd_data_expected :
@@ -160,8 +162,17 @@ module cpg_bus_chk (
             asked_q.push_back((count > 16) ? 16 : int'(count));
           end
           outstanding = asked_q.size();
+          beats_ahead = group_q.size() + beats_open;
         end
       end
+
+      // When a request that read nothing is done, the dones of the client's
+      // earlier requests have all come and taken their beats, so any beat left
+      // over or arriving now belongs to a later request.
+      rd_empty_done_first :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_done_valid[c] && done_count == 0 |-> beats_ahead == 0 && !rd_data_valid[c])
+      else $error("read client %0d: beats of a later request before an empty done", c);
 
       rd_ready_with_valid :
       assert property (@(posedge clk) disable iff (!rst_n)

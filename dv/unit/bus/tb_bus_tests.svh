@@ -1282,6 +1282,7 @@ int depth_most;
 task automatic depth_driver(int c, int rings[$], int counts[$], bit check);
   logic [DW-1:0] expect_beats[$];
   int expect_n[$];
+  bit expect_error[$];
   int model_head[int];
   int issued;
   int done;
@@ -1299,7 +1300,7 @@ task automatic depth_driver(int c, int rings[$], int counts[$], bit check);
         int r = rings[i];
         int held = ring_count(r, ring_tail[r], model_head[r]);
         int asked = (counts[i] > 16) ? 16 : counts[i];
-        int n = (asked < held) ? asked : held;
+        int n = !ring_enabled[r] ? 0 : (asked < held) ? asked : held;
         int index = model_head[r];
         for (int e = 0; e < n; e++) begin
           for (int b = 0; b < entry_beats(r); b++)
@@ -1308,6 +1309,7 @@ task automatic depth_driver(int c, int rings[$], int counts[$], bit check);
         end
         model_head[r] = index;
         expect_n.push_back(n);
+        expect_error.push_back(ring_stopped[r] || !(r < NT || (r >= 64 && r < 64 + NT)));
         rd_ring_q[c]  <= RW'(r);
         rd_count_q[c] <= CW'(counts[i]);
         rd_valid_q[c] <= 1'b1;
@@ -1337,9 +1339,10 @@ task automatic depth_driver(int c, int rings[$], int counts[$], bit check);
         end
         if (rd_done_valid[c]) begin
           int n = (expect_n.size() > 0) ? expect_n.pop_front() : -1;
-          if (check && (int'(rd_done_count[c*CW+:CW]) != n || rd_done_error[c] !== 1'b0))
-            fail($sformatf("client %0d: done of %0d entries error %0d, expected %0d", c,
-                           rd_done_count[c*CW+:CW], rd_done_error[c], n));
+          bit error = (expect_error.size() > 0) ? expect_error.pop_front() : 1'b0;
+          if (check && (int'(rd_done_count[c*CW+:CW]) != n || rd_done_error[c] !== error))
+            fail($sformatf("client %0d: done of %0d entries error %0d, expected %0d error %0d",
+                           c, rd_done_count[c*CW+:CW], rd_done_error[c], n, error));
           done++;
           outstanding--;
         end
@@ -1355,10 +1358,33 @@ task automatic depth_driver(int c, int rings[$], int counts[$], bit check);
   rd_requests += rings.size();
 endtask
 
+// A stopped input ring, left stopped
+task automatic stop_ring(int c, int r);
+  longint unsigned addr;
+  produce(r, 4);
+  addr = entry_addr(r, ring_head[r]);
+  u_mem.add_read_error(addr, addr + 16, SLVERR, r);
+  rd_request(c, r, 4);
+  check_read_result(c, r, 4, 4, 4);
+  check_stopped(r, SLVERR);
+  u_mem.clear_owner(r);
+endtask
+
 task automatic depth_traffic(int c, int iterations);
   int rings[4];
+  int empty_rings[4];
   rings = '{2, 4, 6, 64 + 2};
   foreach (rings[i]) setup_ring(rings[i], 64'({8'h00, 4'h9, 8'(i), 8'h0, 12'hf00}), 40);
+
+  // empty, disabled, stopped and invalid rings read nothing
+  empty_rings = '{8, 12, 16, NT};
+  setup_ring(8, 64'h00_9400_0000, 8);
+  setup_ring(12, 64'h00_9500_0000, 8);
+  produce(12, 5);
+  expect_write(ring_reg(12, R_CTRL), 0, OKAY);
+  ring_enabled[12] = 0;
+  setup_ring(16, 64'h00_9600_0000, 8);
+  stop_ring(c, 16);
   for (int it = 0; it < iterations; it++) begin
     int pick[$];
     int counts[$];
@@ -1371,6 +1397,10 @@ task automatic depth_traffic(int c, int iterations);
     for (int k = 0; k < length; k++) begin
       pick.push_back(rings[k%4]);
       counts.push_back(($urandom_range(5) == 0) ? 0 : $urandom_range(19, 1));
+    end
+    for (int k = $urandom_range(2); k > 0; k--) begin
+      pick.push_back(empty_rings[$urandom_range(3)]);
+      counts.push_back($urandom_range(19, 1));
     end
     pick.shuffle();
     depth_driver(c, pick, counts, 1);

@@ -103,6 +103,12 @@ bus_read_depth_TOP := tb_bus
 bus_read_depth_ARGS := +test=read_depth
 bus_read_depth_SEED := 17
 
+TESTS += bus_read_depth_l1l5
+bus_read_depth_l1l5_FILES := dv/unit/bus/files.f
+bus_read_depth_l1l5_TOP := tb_bus_l1l5
+bus_read_depth_l1l5_ARGS := +test=read_depth
+bus_read_depth_l1l5_SEED := 20
+
 TESTS += bus_read_depth_verilator
 bus_read_depth_verilator_FILES := dv/unit/bus/files.f
 bus_read_depth_verilator_TOP := tb_bus
