@@ -569,6 +569,14 @@ module tb_pred #(
     read_open--;
   endtask
 
+  // The reader takes no request while a request that read nothing is owed its done
+  function automatic bit empty_owed();
+    empty_owed = 0;
+    for (int n = 0; n < read_open; n++) begin
+      if (read_count[(read_head+n)%LIST] == 0) empty_owed = 1;
+    end
+  endfunction
+
   // Reader: acceptance, latency, beats with gaps, dones and errors
   task automatic dma_step();
     rd_req_ready  <= 1'b0;
@@ -628,11 +636,12 @@ module tb_pred #(
       end
       read_due[i]   = cycles + ((read_latency > 0) ? read_latency : $urandom_range(1, 20));
       read_beat[i]    = 0;
-      read_done_at[i] = (read_count[i] == 0) ? read_due[i] + $urandom_range(1, 4) : -1;
+      // a request that reads nothing is done once the earlier ones are
+      read_done_at[i] = (read_count[i] == 0) ? cycles + $urandom_range(1, 4) : -1;
       read_open++;
       if (read_open > max_open) max_open = read_open;
       accept_busy = 0;
-    end else if (accept_target == stall_target) begin
+    end else if (accept_target == stall_target || empty_owed()) begin
       last_wait_cycle = cycles;
     end else begin
       last_wait_cycle = cycles;
