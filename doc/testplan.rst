@@ -577,10 +577,12 @@ the beats of its request.
        writes, other registers, other rings or a move. Both builds.
    * - ``bus_read_depth``
      - One client issues four to eight requests at a time to four rings, some
-       of them for a ring its own earlier request holds, while two other
-       clients read; every beat and done is checked in request order, and the
-       run fails unless four requests were in flight at once. Also under
-       Verilator.
+       of them for a ring its own earlier request holds, and up to two more
+       for an empty, a disabled, a stopped or an invalid ring, while two other
+       clients read; every beat and done is checked in request order, no beat
+       of a later request may come before the done of a request that read
+       nothing, and the run fails unless four requests were in flight at once.
+       Both builds, and also under Verilator.
    * - ``bus_reset_aiding``
      - A core reset with deep reads, a record and moves in flight; the first
        move after the release waits for the table sweep, ring 132 is

@@ -439,6 +439,17 @@ targets 3, 7, 12 and 20 in four consecutive requests. The beats of target 3
 then come before those of target 7, and the done of target 3 comes before the
 done of target 7, though it may come after some of target 7's beats.
 
+A request that reads nothing (a count of 0, an empty, disabled or stopped ring,
+or an id the build does not have) has no ``rd_data_last`` for the client to move
+on at, only its done. The beats of a client's request must therefore never
+arrive before the done of an earlier request of the same client that delivered
+no beat. The bus keeps this by taking no further request of the client until
+that done has been sent. In the example, if target 7's ring is empty, the bus
+takes the request for target 12 only after the done of target 7, which itself
+follows the done of target 3. The client loses up to one read latency after such
+a request whenever an earlier request is still in flight. cpg_pred rests a
+target after an empty read, so this is rare.
+
 Writing an output ring
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -626,6 +637,10 @@ see that order, so it is free, and the outcomes are:
    * - a client's request for a ring that its own earlier request holds
      - the request waits until that transfer is done, and the client's later
        requests wait behind it
+   * - a client's request reads nothing while its earlier requests are in
+       flight
+     - its done follows theirs, and the client's next request is taken only
+       after that done
    * - a ring move while a read of the ring is in flight
      - the read delivers its beats and its done, and its end leaves ``HEAD``
        where the move put it (an error still stops the ring)

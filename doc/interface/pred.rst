@@ -73,9 +73,10 @@ The reader answers the requests in the order it took them, the beats in one
 stream and the dones in another. A request's beats end with ``rd_data_last``,
 so the unit moves on to the next request at that mark, and the next request's
 beats may come before the done of the one before. A request that reads no entry
-has no beats, and the unit moves on at its done instead. The reader must
-therefore send such a done no later than the first beat of any later request
-of the unit. The entries are written behind the queue's entries as they
+has no beats, and the unit moves on at its done instead. The reader sends such
+a done before the first beat of any later request of the unit, because it takes
+the unit's next request only after that done (Bus, registers and DMA, "Reading
+an input ring"). The entries are written behind the queue's entries as they
 arrive, and they join the queue only when the request's done comes without an
 error, one cycle after the done. A request's done comes after its last beat or
 with it.
