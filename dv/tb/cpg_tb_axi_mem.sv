@@ -49,6 +49,7 @@ module cpg_tb_axi_mem #(
   typedef struct {
     logic [ADDR_W-1:0] addr;
     integer            beats;
+    longint            due;
   } burst_t;
 
   typedef struct {
@@ -88,6 +89,9 @@ module cpg_tb_axi_mem #(
   integer                    b_valid_pct = 100;
   integer                    b_delay_max = 0;
 
+  // Cycles from an AR handshake to the first beat of its burst, at least
+  integer                    read_latency = 0;
+
   // Counters
   longint                    cycle = 0;
   integer                    errors = 0;
@@ -100,6 +104,8 @@ module cpg_tb_axi_mem #(
   integer                    reads_outstanding = 0;
   integer                    max_writes_outstanding = 0;
   integer                    max_reads_outstanding = 0;
+
+  initial void'($value$plusargs("mem_read_latency=%d", read_latency));
 
   assign bid = '0;
   assign rid = '0;
@@ -278,6 +284,7 @@ module cpg_tb_axi_mem #(
           fail($sformatf("read burst at %h: %s", araddr, why));
         burst.addr  = araddr;
         burst.beats = integer'(arlen) + 1;
+        burst.due   = cycle + longint'(read_latency) - 1;
         ar_queue.push_back(burst);
         read_bursts++;
         reads_outstanding++;
@@ -297,7 +304,11 @@ module cpg_tb_axi_mem #(
           reads_outstanding--;
         end
       end
-      if ((!rvalid || rready) && ar_queue.size() > 0 && $urandom_range(1, 100) <= r_valid_pct) begin
+      // RVALID is seen one cycle after it is set, so the first beat is set at due
+      if ((!rvalid || rready) && ar_queue.size() > 0 && (r_beat != 0 || cycle >= ar_queue[0].due) &&
+          $urandom_range(
+              1, 100
+          ) <= r_valid_pct) begin
         logic [ADDR_W-1:0] addr;
         addr = ar_queue[0].addr + ADDR_W'(r_beat * BEAT_BYTES);
         rresp  <= response_for(addr);

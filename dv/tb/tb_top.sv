@@ -1112,6 +1112,7 @@ module tb_top;
   `include "tb_top_reset_tests.svh"
   `include "tb_top_assist_tests.svh"
   `include "tb_top_acq_tests.svh"
+  `include "tb_top_vector_tests.svh"
 
   // ---------------------------------------------------------------------
   // Dispatch
@@ -1148,6 +1149,9 @@ module tb_top;
       "stats": test_stats();
       "stats_track": test_stats_track();
       "fe_reset_burst": test_fe_reset_burst();
+      "fetch_all": test_fetch_all();
+      "record_load": test_record_load();
+      "vector_loop": test_vector_loop();
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);

@@ -490,6 +490,51 @@ top_reset_x_l1l5_FILES := dv/tb/files_reset_x_l1l5.f
 top_reset_x_l1l5_TOP := tb_reset_x
 top_reset_x_l1l5_SEED := 82
 
+# Vector-tracking aiding: fetch deadline at the memory's worst read latency
+# (512 cycles), record load, and the closed vector loop
+
+TESTS += top_fetch_all_l1
+top_fetch_all_l1_FILES := dv/tb/files_l1.f
+top_fetch_all_l1_TOP := tb_top
+top_fetch_all_l1_ARGS := +test=fetch_all +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=4000000
+top_fetch_all_l1_SEED := 91
+top_fetch_all_l1_TIMEOUT := 3600
+
+TESTS += top_fetch_all_l1l5
+top_fetch_all_l1l5_FILES := dv/tb/files_l1l5.f
+top_fetch_all_l1l5_TOP := tb_top
+top_fetch_all_l1l5_ARGS := +test=fetch_all +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=4000000
+top_fetch_all_l1l5_SEED := 92
+top_fetch_all_l1l5_TIMEOUT := 3600
+
+TESTS += top_record_load_l1
+top_record_load_l1_FILES := dv/tb/files_l1.f
+top_record_load_l1_TOP := tb_top
+top_record_load_l1_ARGS := +test=record_load +reset_sync_edges=2 +max_cycles=6000000
+top_record_load_l1_SEED := 93
+top_record_load_l1_TIMEOUT := 3600
+
+TESTS += top_record_load_l1l5
+top_record_load_l1l5_FILES := dv/tb/files_l1l5.f
+top_record_load_l1l5_TOP := tb_top
+top_record_load_l1l5_ARGS := +test=record_load +reset_sync_edges=2 +max_cycles=6000000
+top_record_load_l1l5_SEED := 94
+top_record_load_l1l5_TIMEOUT := 3600
+
+TESTS += top_vector_loop_l1
+top_vector_loop_l1_FILES := dv/tb/files_l1.f
+top_vector_loop_l1_TOP := tb_top
+top_vector_loop_l1_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=15000000
+top_vector_loop_l1_SEED := 95
+top_vector_loop_l1_TIMEOUT := 3600
+
+TESTS += top_vector_loop_l1l5
+top_vector_loop_l1l5_FILES := dv/tb/files_l1l5.f
+top_vector_loop_l1l5_TOP := tb_top
+top_vector_loop_l1l5_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=15000000
+top_vector_loop_l1l5_SEED := 96
+top_vector_loop_l1l5_TIMEOUT := 3600
+
 # A handover 4 s after its search takes 1.45 billion core cycles, hours of
 # simulation, so it runs through its own target, make test-handover-4s.
 # HANDOVER_LONG_MS runs a shorter gap through the same target.

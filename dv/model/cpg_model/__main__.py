@@ -85,6 +85,33 @@ def main(argv=None):
     stats_check.add_argument("--dir", required=True, help="folder holding the band files")
     stats_check.add_argument("--banks", required=True, help="the testbench's bank log")
 
+    vector = commands.add_parser("vector", help="write a vector-tracking aiding run and its band files")
+    vector.add_argument("--kind", choices=("fetch_all", "record_load", "vector_loop"), required=True)
+    vector.add_argument("--build", choices=("l1", "l1l5"), required=True)
+    vector.add_argument("--out", required=True)
+    vector.add_argument("--seed", type=int)
+    vector.add_argument("--ms", type=int, help="length in milliseconds instead of the run's own")
+
+    vector_start = commands.add_parser("vector-start", help="write the START script of a vector run")
+    vector_start.add_argument("--dir", required=True)
+    vector_start.add_argument("--block", type=int, required=True, help="L1 start block")
+
+    vector_segments = commands.add_parser("vector-segments", help="write every channel's fetched segment")
+    vector_segments.add_argument("--dir", required=True)
+    vector_segments.add_argument("--block-l1", type=int, required=True, help="BLOCK_L1 as read")
+    vector_segments.add_argument("--block-l5", type=int, required=True, help="BLOCK_L5 as read")
+
+    vector_search = commands.add_parser("vector-search", help="write a search with map output on slot 0")
+    vector_search.add_argument("--dir", required=True)
+    vector_search.add_argument("--block", type=int, required=True, help="L1 start block of the search")
+
+    vector_check = commands.add_parser("vector-check", help="check the measurement records of a vector run")
+    vector_check.add_argument("--dir", required=True)
+    vector_check.add_argument("--records", required=True)
+    vector_check.add_argument("--last-count", type=int, required=True)
+    vector_check.add_argument("--first-epoch", type=int, default=0)
+    vector_check.add_argument("--from-count", type=int, default=0, help="closed loop: first count judged")
+
     arguments = parser.parse_args(argv)
     if arguments.command == "lane-cases":
         from .lanecase import write_cases
@@ -131,6 +158,22 @@ def main(argv=None):
     if arguments.command == "stats-check":
         from .stats import check_banks
         return check_banks(arguments.dir, arguments.banks)
+    if arguments.command == "vector":
+        from .vector import write_vector
+        return write_vector(arguments.kind, arguments.build, arguments.out, arguments.seed, arguments.ms)
+    if arguments.command == "vector-start":
+        from .vector import start_vector
+        return start_vector(arguments.dir, arguments.block)
+    if arguments.command == "vector-segments":
+        from .vector import fetch_segments
+        return fetch_segments(arguments.dir, arguments.block_l1, arguments.block_l5)
+    if arguments.command == "vector-search":
+        from .vector import search_script
+        return search_script(arguments.dir, arguments.block)
+    if arguments.command == "vector-check":
+        from .vector import check_vector
+        return check_vector(arguments.dir, arguments.records, arguments.last_count, arguments.first_epoch,
+                            arguments.from_count)
     return 2
 
 
