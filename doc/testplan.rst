@@ -41,7 +41,8 @@ sit these models:
        reordering. ``rst_n`` clears its channels and keeps its contents. It
        checks every burst (size, INCR, length, 4 KB, cache, ID, strobes,
        WLAST), at most four bursts outstanding each way, stable payloads, and
-       no valid during reset.
+       no valid during reset. ``+mem_read_latency=N`` delays the first beat of
+       every read burst to ``N`` cycles after its AR handshake.
 
 ``clk`` runs at 360 MHz and ``fe_clk`` at 40.92 MHz with a random phase. A
 watchdog ends a run after ``+max_cycles`` core cycles (2,000,000 by default).
@@ -374,6 +375,88 @@ coefficients against the tracking-loop section) and writes the lane cases and
 the search cases. Writing a search case fails when its fixed-point statistic
 is more than 1.0 dB from the floating-point detector, so a change to the model
 that breaks the NCO rules or the acquisition target fails CI.
+
+Aiding limits and the closed vector loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three top-level tests run the aiding features of the interface specification
+(Vector-tracking aiding) from the ports, in both builds. Their scenarios,
+START scripts, segments and checks come from the model commands ``vector``,
+``vector-start``, ``vector-segments``, ``vector-search`` and ``vector-check``.
+The testbench reads the discriminator records from ring 132 itself.
+
+The fetch rule holds at the testbench memory's worst read latency, which we
+set at 512 core cycles (1.4 us at 360 MHz). That is a latency a DDR read can
+show through an SoC interconnect under heavy load, and it is well above the
+few hundred nanoseconds of an idle one. ``+mem_read_latency=N`` holds the
+first beat of every read burst at least ``N`` cycles after its AR handshake.
+It is 0 unless a test sets it, so every other test sees the memory as before.
+
+The record latency is measured from outside. For every record the testbench
+takes the core cycle at which the last band sample of the record's block
+``BLOCK`` left the band port, and the core cycle of the write response of the
+record's entry, which is when ``TAIL`` moves. The difference contains the
+lane's turn and the loop's work as well, so it is an upper bound on the time
+from the correction write to ``TAIL``.
+
+The software of ``top_vector_loop`` keeps one receiver clock frequency for all
+its channels, and per channel a frequency term and a code rate. For the first
+20 ms it only fits a line to each channel's Costas phase (the arctangent of the
+prompt sums) and then takes the mean slope, in L1 cycles, as the clock term.
+From there a PLL closes through the segments: a common part on the mean phase
+drives the clock term and each channel's own part drives its frequency term,
+both second-order loops of 3 Hz on the phase less the fitted phase at the end
+of the fit. A PLL alone would also pull the 5 Hz in, but its overshoot at a
+bandwidth that keeps the jitter well under 2 Hz lasts tens of milliseconds.
+The code loop takes out a tenth of the code error that ``DISC_CODE`` shows
+each millisecond.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - What it does
+     - Checks
+   * - ``top_fetch_all``
+     - Every channel of the build tracks at 40 dB-Hz with an empty prediction
+       ring and the memory at 512 cycles. The testbench times the steps of
+       the tightest band's ``BLOCK`` register (L5 in the L1/L5 build) and
+       reads it about 60 cycles before a step. It then gives every channel one
+       segment, 3 Hz off the truth, in entry 0 of its ring, switching at the
+       first sample three blocks of its band after the value read, and writes
+       every ``TAIL`` at once.
+     - No SEG_LATE interrupt. Every measurement record bit for bit with the
+       model, which applies each segment on its switch sample, so a switch
+       one sample off shows in the carrier phase of the next record. Every
+       queue holds one entry (``LEVEL``) before the first switch. The fetch
+       time of every target, from its ``TAIL`` write to the last beat of the
+       burst that reads the entry (probed on the AXI ports), and from the
+       ``BLOCK`` read, which must be within 16,900 cycles.
+   * - ``top_record_load``
+     - Every channel tracks at 45 dB-Hz with ``AIDING`` = 0x8 (RECORD) from
+       its START, 1-ms integrations and 1-ms measurement epochs. 1 ms after
+       the START an 8 ms L1 search on slot 0 writes its 128 KB map to
+       ring 130. The run covers 12 ms of records.
+     - ``RECORDS_LOST`` 0, ``LOST`` 0 in every record, the aiding word 0x8,
+       ``INT_LEN`` 1, every channel's records in order with ``PERIOD`` one up
+       each time and at least one per millisecond, ``RECORDS`` equal to the
+       records read, the search result and map in their rings, no
+       measurement record dropped. Reports the worst and mean record latency.
+   * - ``top_vector_loop``
+     - Four L1 channels (and two L5 channels in the L1/L5 build) at 45 dB-Hz
+       start with ``AIDING`` = 0xD (RECORD, CARRIER 2, CODE 1) from the truth,
+       their code 0.1 chip ahead or behind and their frequency off by a
+       receiver clock error of 5 Hz at L1. The testbench plays flight
+       software from the records alone and writes a segment for every record,
+       switching three blocks after ``BLOCK``, with ``F_p`` from its estimate
+       less the record's ``FREQ_O``. The memory is at 512 cycles. The run
+       covers 60 ms.
+     - Over the second half of the run, at every measurement epoch, code
+       phase within 0.05 chip and Doppler within 2 Hz of the truth on every
+       vector channel. No SEG_LATE flag or interrupt, and the record checks
+       of ``top_record_load``.
+
 
 Lane cases
 ~~~~~~~~~~

@@ -1107,12 +1107,12 @@ module tb_top;
     finish();
   endtask
 
+  `include "tb_top_vector_tests.svh"
   `include "tb_top_bias_tests.svh"
   `include "tb_top_time_tests.svh"
   `include "tb_top_reset_tests.svh"
   `include "tb_top_assist_tests.svh"
   `include "tb_top_acq_tests.svh"
-  `include "tb_top_vector_tests.svh"
 
   // ---------------------------------------------------------------------
   // Dispatch
@@ -1129,6 +1129,9 @@ module tb_top;
     case (test_name)
       "smoke":  test_smoke();
       "resets": test_resets();
+      "fetch_all": test_fetch_all();
+      "record_load": test_record_load();
+      "vector_loop": test_vector_loop();
       // One call per task. Verilator copies a task's body into every call, and
       // five calls of test_track made its largest C++ file 2.6 times larger.
       "track_one", "track_all", "segment", "bias", "bias_zero", "seg_code_meas", "track_short":
@@ -1149,9 +1152,6 @@ module tb_top;
       "stats": test_stats();
       "stats_track": test_stats_track();
       "fe_reset_burst": test_fe_reset_burst();
-      "fetch_all": test_fetch_all();
-      "record_load": test_record_load();
-      "vector_loop": test_vector_loop();
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);

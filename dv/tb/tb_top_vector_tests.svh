@@ -441,37 +441,49 @@ endtask
 // ---------------------------------------------------------------------
 // Closed vector loop
 // ---------------------------------------------------------------------
-// The testbench plays flight software. From the records alone it keeps a
-// receiver clock frequency shared by all vector channels and, per channel,
-// a frequency term, a Costas PLL term and a code rate term, and writes a
-// segment per record that switches three blocks after BLOCK.
+// The testbench plays flight software and reads only the records. For the
+// first 20 ms it fits a line to every channel's Costas phase and takes the
+// mean slope, in L1 cycles, as the receiver clock frequency. From then on a
+// PLL closes through the segments: a common part on the mean phase drives
+// the clock term and a part of its own on the rest of each channel's phase
+// drives that channel's frequency term. Both are second-order loops of 3 Hz,
+// on the phase less the fitted phase at the end of the window, so the pull-in
+// leaves no phase step behind. The code loop takes a tenth of the error that
+// DISC_CODE shows out over each millisecond. A PLL alone at this C/N0 pulls
+// a 5 Hz clock error in with an overshoot that lasts tens of milliseconds.
 localparam real L1_CARRIER_HZ = 1575.42e6;
 localparam real L5_CARRIER_HZ = 1176.45e6;
 localparam real PI = 3.14159265358979;
 localparam real LOOP_ZETA = 0.707;
-// PLL noise bandwidth before and after the pull-in, Hz, and the code loop gain
-localparam real LOOP_WIDE_HZ = 18.0;
-localparam real LOOP_NARROW_HZ = 8.0;
-localparam integer LOOP_WIDE_MS = 10;
+localparam real LOOP_HZ = 3.0;
+localparam integer LOOP_FIT_MS = 20;
 localparam real CODE_GAIN = 0.1;
-// normalized early-minus-late slope, chips per unit of D
+// normalized early-minus-late slope, chips per unit of D at 0.4 chip spacing
 localparam real CODE_SLOPE = 0.8;
 
 integer vector_count = 0;
-integer vector_channel       [64];
-integer vector_band          [64];
-longint vector_start_sample  [64];
-longint vector_freq          [64];
-longint vector_rate          [64];
-longint vector_jerk          [64];
-longint vector_code          [64];
-longint vector_freq_o        [64];
-integer vector_tail          [64];
-longint vector_switch        [64];
-real    vector_phase         [64];
-real    vector_own_hz        [64];
-integer vector_of_channel    [64];
-real    clock_hz = 0.0;
+integer vector_channel[64];
+integer vector_band[64];
+longint vector_start_sample[64];
+longint vector_freq[64];
+longint vector_rate[64];
+longint vector_jerk[64];
+longint vector_code[64];
+longint vector_freq_o[64];
+integer vector_tail[64];
+longint vector_switch[64];
+real vector_phase[64];
+real vector_reference[64];
+real vector_own_hz[64];
+integer vector_of_channel[64];
+real fit_count[64];
+real fit_time[64];
+real fit_time2[64];
+real fit_phase[64];
+real fit_cross[64];
+bit loop_closed = 1'b0;
+real clock_hz = 0.0;
+real fitted_clock_hz = 0.0;
 longint loop_first_count = 0;
 
 task automatic read_loop_start;
@@ -509,7 +521,13 @@ task automatic read_loop_start;
     vector_tail[vector_count] = 0;
     vector_switch[vector_count] = 0;
     vector_phase[vector_count] = 0.0;
+    vector_reference[vector_count] = 0.0;
     vector_own_hz[vector_count] = 0.0;
+    fit_count[vector_count] = 0.0;
+    fit_time[vector_count] = 0.0;
+    fit_time2[vector_count] = 0.0;
+    fit_phase[vector_count] = 0.0;
+    fit_cross[vector_count] = 0.0;
     vector_of_channel[channel] = vector_count;
     vector_count++;
   end
@@ -525,57 +543,104 @@ function automatic real carrier_ratio(input integer band);
   return band == 0 ? 1.0 : L5_CARRIER_HZ / L1_CARRIER_HZ;
 endfunction
 
+// Costas phase folded into half a cycle
+function automatic real fold(input real cycles);
+  real value;
+  value = cycles;
+  while (value >= 0.25) value -= 0.5;
+  while (value < -0.25) value += 0.5;
+  return value;
+endfunction
+
+// End of the fit: clock from the mean slope, and each channel's phase
+// reference at the time of its last record
+task automatic close_loop(input real seconds);
+  real slope;
+  real offset;
+  real det;
+  clock_hz = 0.0;
+  for (integer number = 0; number < vector_count; number++) begin
+    det = fit_count[number] * fit_time2[number] - fit_time[number] * fit_time[number];
+    if (fit_count[number] < 3.0 || det == 0.0) begin
+      fail($sformatf(
+           "channel %0d: %0.0f records for the fit", vector_channel[number], fit_count[number]));
+      slope  = 0.0;
+      offset = 0.0;
+    end else begin
+      slope  = (fit_count[number] * fit_cross[number] - fit_time[number] * fit_phase[number]) / det;
+      offset = (fit_phase[number] - slope * fit_time[number]) / fit_count[number];
+    end
+    vector_reference[number] = offset + slope * seconds;
+    clock_hz += slope / carrier_ratio(vector_band[number]) / vector_count;
+  end
+  fitted_clock_hz = clock_hz;
+  loop_closed = 1'b1;
+  $display("%t loop closed: clock term %.3f Hz at L1 from the fit", $realtime, clock_hz);
+endtask
+
 // Update the channel's terms from the record in disc_words, then write its next segment
 task automatic steer_channel;
-  integer         number;
-  integer         band;
-  integer         scale;
-  real            prompt_i;
-  real            prompt_q;
-  real            phase;
-  real            mean_phase;
-  real            omega;
-  real            gain_phase;
-  real            gain_freq;
-  real            code_chips;
-  real            freq_hz;
-  real            ratio;
-  logic   [ 31:0] block;
-  longint         switch_block;
-  longint         switch_sample;
-  longint         steps;
-  longint         record_sample;
-  longint         freq_total;
-  longint         freq_o;
-  longint         rate_o;
-  longint         freq_p;
-  longint         code_seg;
-  logic   [ 39:0] address;
-  logic   [255:0] segment;
+  integer number;
+  integer band;
+  integer scale;
+  real prompt_i;
+  real prompt_q;
+  real phase;
+  real seconds;
+  real mean_phase;
+  real omega;
+  real gain_phase;
+  real gain_freq;
+  real code_chips;
+  real freq_hz;
+  real ratio;
+  logic [31:0] block;
+  longint switch_block;
+  longint switch_sample;
+  longint steps;
+  longint record_sample;
+  longint freq_total;
+  longint freq_o;
+  longint rate_o;
+  longint freq_p;
+  longint code_seg;
+  logic [39:0] address;
+  logic [255:0] segment;
 
   number = vector_of_channel[integer'(disc_words[0][5:0])];
   if (number < 0) return;
   band = vector_band[number];
   scale = band == 0 ? 2 : 1;
   ratio = carrier_ratio(band);
+  seconds = real'(disc_pair(4) - loop_first_count) / 40.92e6;
 
-  // Costas phase, cycles
+  // Costas phase, cycles, the signal ahead of the replica when positive
   prompt_i = real'(disc_pair(10));
   prompt_q = real'(disc_pair(12));
   phase = prompt_i == 0.0 ? 0.0 : $atan(prompt_q / prompt_i) / (2.0 * PI);
-  vector_phase[number] = phase;
 
-  // clock term from the mean phase in L1 cycles, own term from the rest
-  omega = (u_l1.count - loop_first_count < 40920 * LOOP_WIDE_MS ? LOOP_WIDE_HZ : LOOP_NARROW_HZ) / 0.53;
-  gain_phase = 2.0 * LOOP_ZETA * omega;
-  gain_freq = omega * omega * 1.0e-3;
-  mean_phase = 0.0;
-  for (integer other = 0; other < vector_count; other++)
+  freq_hz = 0.0;
+  if (!loop_closed) begin
+    fit_count[number] += 1.0;
+    fit_time[number] += seconds;
+    fit_time2[number] += seconds * seconds;
+    fit_phase[number] += phase;
+    fit_cross[number] += seconds * phase;
+    if (seconds >= LOOP_FIT_MS * 1.0e-3) close_loop(seconds);
+  end
+  if (loop_closed) begin
+    vector_phase[number] = fold(phase - vector_reference[number]);
+    omega = LOOP_HZ / 0.53;
+    gain_phase = 2.0 * LOOP_ZETA * omega;
+    gain_freq = omega * omega * 1.0e-3;
+    mean_phase = 0.0;
+    for (integer other = 0; other < vector_count; other++)
     mean_phase += vector_phase[other] / carrier_ratio(vector_band[other]);
-  mean_phase = mean_phase / vector_count;
-  clock_hz += gain_freq * phase / ratio / vector_count;
-  vector_own_hz[number] += gain_freq * (phase - mean_phase * ratio);
-  freq_hz = clock_hz * ratio + vector_own_hz[number] + gain_phase * phase;
+    mean_phase = mean_phase / vector_count;
+    clock_hz += gain_freq * vector_phase[number] / ratio / vector_count;
+    vector_own_hz[number] += gain_freq * (vector_phase[number] - mean_phase * ratio);
+    freq_hz = clock_hz * ratio + vector_own_hz[number] + gain_phase * vector_phase[number];
+  end
 
   // code rate that takes out a share of the error over the next millisecond
   code_chips = real'(longint'($signed(disc_words[9]))) / 65536.0 * CODE_SLOPE;
@@ -592,7 +657,7 @@ task automatic steer_channel;
   // prediction from the start state, less the offset part the record reports
   steps = switch_sample - vector_start_sample[number];
   freq_total = vector_freq[number] + vector_freq_o[number] + steps * (vector_rate[number] >>> 8) +
-        longint'(freq_hz / track_rate(band) * 2.0 ** 64);
+      longint'(freq_hz / track_rate(band) * 2.0 ** 64);
   freq_o = disc_pair(22);
   rate_o = disc_pair(24);
   record_sample = disc_pair(4) / scale;
@@ -621,20 +686,22 @@ task automatic test_vector_loop;
   open_disc_ring();
   u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   loop_first_count = 2 * 1024 * start_block;
-  if (!$value$plusargs("end_count=%d", end_count)) end_count = 40920 * 38;
+  if (!$value$plusargs("end_count=%d", end_count)) end_count = 40920 * 60;
   half_count = (loop_first_count + end_count) / 2;
 
   mark_rate("loop");
   run_until(end_count, 1'b1, 1'b1);
   mark_rate("end");
+  if (!loop_closed) fail("the loop never closed");
   check_no_seg_late();
   last_count = u_l1.count - 3 * 2048;
   wait_core(20000);
   check_disc_totals(loop_first_count, last_count);
   collect_records();
   $fclose(records_file);
-  $display("%t closed loop from count %0d, judged from count %0d to %0d, clock term %.3f Hz",
-           $realtime, loop_first_count, half_count, last_count, clock_hz);
+  $display(
+      "%t closed loop from count %0d, judged from count %0d to %0d, clock term %.3f Hz (fit %.3f Hz)",
+      $realtime, loop_first_count, half_count, last_count, clock_hz, fitted_clock_hz);
   run_model($sformatf(
             "vector-check --dir . --records records.hex --last-count %0d --from-count %0d",
             last_count,

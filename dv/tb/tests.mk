@@ -490,6 +490,28 @@ top_reset_x_l1l5_FILES := dv/tb/files_reset_x_l1l5.f
 top_reset_x_l1l5_TOP := tb_reset_x
 top_reset_x_l1l5_SEED := 82
 
+# A handover 4 s after its search takes 1.45 billion core cycles, hours of
+# simulation, so it runs through its own target, make test-handover-4s.
+# HANDOVER_LONG_MS runs a shorter gap through the same target.
+HANDOVER_LONG_MS ?= 4000
+HANDOVER_4S_TESTS := top_handover_4s_l1 top_handover_4s_l1l5
+top_handover_4s_l1_FILES := dv/tb/files_cover_l1.f
+top_handover_4s_l1_TOP := tb_top
+top_handover_4s_l1_ARGS := +test=handover_late +reset_sync_edges=2 +gap_ms=$(HANDOVER_LONG_MS) +max_cycles=1500000000
+top_handover_4s_l1_SEED := 57
+top_handover_4s_l1_TIMEOUT := 64800
+
+top_handover_4s_l1l5_FILES := dv/tb/files_cover_l1l5.f
+top_handover_4s_l1l5_TOP := tb_top
+top_handover_4s_l1l5_ARGS := +test=handover_late +reset_sync_edges=2 +gap_ms=$(HANDOVER_LONG_MS) +max_cycles=1500000000
+top_handover_4s_l1l5_SEED := 58
+top_handover_4s_l1l5_TIMEOUT := 64800
+
+.PHONY: test-handover-4s
+test-handover-4s:
+	$(shell mkdir -p $(TEST_OUT))$(file >$(TEST_OUT)/handover_4s.tsv,$(foreach t,$(HANDOVER_4S_TESTS),$(call test_row,$(t))$(newline)))
+	@$(PYTHON) scripts/run_tests.py --manifest $(TEST_OUT)/handover_4s.tsv --jobs $(JOBS) --out $(TEST_OUT)
+
 # Vector-tracking aiding: fetch deadline at the memory's worst read latency
 # (512 cycles), record load, and the closed vector loop
 
@@ -524,35 +546,13 @@ top_record_load_l1l5_TIMEOUT := 3600
 TESTS += top_vector_loop_l1
 top_vector_loop_l1_FILES := dv/tb/files_l1.f
 top_vector_loop_l1_TOP := tb_top
-top_vector_loop_l1_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=15000000
+top_vector_loop_l1_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=24000000
 top_vector_loop_l1_SEED := 95
 top_vector_loop_l1_TIMEOUT := 3600
 
 TESTS += top_vector_loop_l1l5
 top_vector_loop_l1l5_FILES := dv/tb/files_l1l5.f
 top_vector_loop_l1l5_TOP := tb_top
-top_vector_loop_l1l5_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=15000000
+top_vector_loop_l1l5_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=24000000
 top_vector_loop_l1l5_SEED := 96
 top_vector_loop_l1l5_TIMEOUT := 3600
-
-# A handover 4 s after its search takes 1.45 billion core cycles, hours of
-# simulation, so it runs through its own target, make test-handover-4s.
-# HANDOVER_LONG_MS runs a shorter gap through the same target.
-HANDOVER_LONG_MS ?= 4000
-HANDOVER_4S_TESTS := top_handover_4s_l1 top_handover_4s_l1l5
-top_handover_4s_l1_FILES := dv/tb/files_cover_l1.f
-top_handover_4s_l1_TOP := tb_top
-top_handover_4s_l1_ARGS := +test=handover_late +reset_sync_edges=2 +gap_ms=$(HANDOVER_LONG_MS) +max_cycles=1500000000
-top_handover_4s_l1_SEED := 57
-top_handover_4s_l1_TIMEOUT := 64800
-
-top_handover_4s_l1l5_FILES := dv/tb/files_cover_l1l5.f
-top_handover_4s_l1l5_TOP := tb_top
-top_handover_4s_l1l5_ARGS := +test=handover_late +reset_sync_edges=2 +gap_ms=$(HANDOVER_LONG_MS) +max_cycles=1500000000
-top_handover_4s_l1l5_SEED := 58
-top_handover_4s_l1l5_TIMEOUT := 64800
-
-.PHONY: test-handover-4s
-test-handover-4s:
-	$(shell mkdir -p $(TEST_OUT))$(file >$(TEST_OUT)/handover_4s.tsv,$(foreach t,$(HANDOVER_4S_TESTS),$(call test_row,$(t))$(newline)))
-	@$(PYTHON) scripts/run_tests.py --manifest $(TEST_OUT)/handover_4s.tsv --jobs $(JOBS) --out $(TEST_OUT)

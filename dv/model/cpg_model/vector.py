@@ -35,7 +35,7 @@ LOOP_CODE_LIMIT = 0.05
 LOOP_FREQ_LIMIT = 2.0
 
 VECTOR_CHANNELS = {"l1": [0, 1, 2, 3], "l1l5": [0, 1, 2, 3, 24, 25]}
-LENGTH_MS = {"fetch_all": 8, "record_load": 14, "vector_loop": 40}
+LENGTH_MS = {"fetch_all": 8, "record_load": 14, "vector_loop": 62}
 CN0 = {"fetch_all": 40.0, "record_load": 45.0, "vector_loop": 45.0}
 
 
