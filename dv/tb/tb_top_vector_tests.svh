@@ -193,9 +193,15 @@ task automatic check_disc_totals(input longint first_count, input longint last_c
   u_axil.read(REG_DISC_RECORDS, written);
   collect_disc(1'b0);
   u_axil.read(REG_DISC_RECORDS_LOST, lost);
+  u_axil.read(REG_DISC_RECORDS, after);
   if (lost != 0) fail($sformatf("RECORDS_LOST %0d", lost));
-  if (written > disc_seen)
-    fail($sformatf("RECORDS %0d, %0d records in the ring", written, disc_seen));
+  if (written > disc_seen || after < disc_seen)
+    fail($sformatf(
+         "%0d records read from the ring, RECORDS %0d before and %0d after",
+         disc_seen,
+         written,
+         after
+         ));
   wanted = integer'((last_count - first_count) / 40920) - 2;
   for (integer channel = 0; channel < NUM_CH; channel++) begin
     if (disc_word_expected[channel] == 0) continue;
