@@ -188,6 +188,7 @@ endtask
 // channel with a record for each millisecond since its first
 task automatic check_disc_totals(input longint first_count, input longint last_count);
   logic   [31:0] written;
+  logic   [31:0] after;
   logic   [31:0] lost;
   integer        wanted;
   u_axil.read(REG_DISC_RECORDS, written);
@@ -454,16 +455,19 @@ endtask
 // the clock term and a part of its own on the rest of each channel's phase
 // drives that channel's frequency term. Both are second-order loops of 3 Hz,
 // on the phase less the fitted phase at the end of the window, so the pull-in
-// leaves no phase step behind. The code loop takes a tenth of the error that
-// DISC_CODE shows out over each millisecond. A PLL alone at this C/N0 pulls
-// a 5 Hz clock error in with an overshoot that lasts tens of milliseconds.
+// leaves no phase step behind. A PLL alone at this C/N0 pulls a 5 Hz clock
+// error in with an overshoot that lasts tens of milliseconds. The code loop
+// takes out a tenth of the error that DISC_CODE shows each millisecond
+// during the fit, and 3% after it.
 localparam real L1_CARRIER_HZ = 1575.42e6;
 localparam real L5_CARRIER_HZ = 1176.45e6;
 localparam real PI = 3.14159265358979;
 localparam real LOOP_ZETA = 0.707;
 localparam real LOOP_HZ = 3.0;
 localparam integer LOOP_FIT_MS = 20;
-localparam real CODE_GAIN = 0.1;
+// share of the code error taken out per millisecond, during the fit and after
+localparam real CODE_GAIN_FIT = 0.1;
+localparam real CODE_GAIN = 0.03;
 // normalized early-minus-late slope, chips per unit of D at 0.4 chip spacing
 localparam real CODE_SLOPE = 0.8;
 
@@ -651,7 +655,8 @@ task automatic steer_channel;
   // code rate that takes out a share of the error over the next millisecond
   code_chips = real'(longint'($signed(disc_words[9]))) / 65536.0 * CODE_SLOPE;
   code_seg = vector_code[number] +
-      longint'(CODE_GAIN * code_chips / (track_rate(band) * 1.0e-3) * 2.0 ** 40);
+      longint'((loop_closed ? CODE_GAIN : CODE_GAIN_FIT) * code_chips / (track_rate(band) *
+      1.0e-3) * 2.0 ** 40);
 
   // switch three blocks after BLOCK, and after the channel's last switch
   u_axil.read(band == 0 ? REG_BLOCK_L1 : REG_BLOCK_L5_VECTOR, block);
