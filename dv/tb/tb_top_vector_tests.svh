@@ -458,7 +458,7 @@ endtask
 // leaves no phase step behind. A PLL alone at this C/N0 pulls a 5 Hz clock
 // error in with an overshoot that lasts tens of milliseconds. The code loop
 // takes out a tenth of the error that DISC_CODE shows each millisecond
-// during the fit, and 3% after it.
+// during the fit, and a twentieth after it.
 localparam real L1_CARRIER_HZ = 1575.42e6;
 localparam real L5_CARRIER_HZ = 1176.45e6;
 localparam real PI = 3.14159265358979;
@@ -467,9 +467,7 @@ localparam real LOOP_HZ = 3.0;
 localparam integer LOOP_FIT_MS = 20;
 // share of the code error taken out per millisecond, during the fit and after
 localparam real CODE_GAIN_FIT = 0.1;
-localparam real CODE_GAIN = 0.03;
-// normalized early-minus-late slope, chips per unit of D at 0.4 chip spacing
-localparam real CODE_SLOPE = 0.8;
+localparam real CODE_GAIN = 0.05;
 
 integer vector_count = 0;
 integer vector_channel[64];
@@ -480,6 +478,7 @@ longint vector_rate[64];
 longint vector_jerk[64];
 longint vector_code[64];
 longint vector_freq_o[64];
+real vector_slope[64];
 integer vector_tail[64];
 longint vector_switch[64];
 real vector_phase[64];
@@ -507,6 +506,7 @@ task automatic read_loop_start;
   longint jerk;
   longint code;
   longint freq_o;
+  real    slope;
   for (integer channel = 0; channel < 64; channel++) vector_of_channel[channel] = -1;
   file = $fopen("loop_start.txt", "r");
   if (file == 0) begin
@@ -517,9 +517,20 @@ task automatic read_loop_start;
   while (!$feof(
       file
   )) begin
-    got = $fscanf(file, "%d %d %d %d %d %d %d %d\n", channel, band, block, freq, rate, jerk, code,
-                  freq_o);
-    if (got != 8) break;
+    got = $fscanf(
+        file,
+        "%d %d %d %d %d %d %d %d %f\n",
+        channel,
+        band,
+        block,
+        freq,
+        rate,
+        jerk,
+        code,
+        freq_o,
+        slope
+    );
+    if (got != 9) break;
     vector_channel[vector_count] = channel;
     vector_band[vector_count] = band;
     vector_start_sample[vector_count] = 1024 * block;
@@ -528,6 +539,7 @@ task automatic read_loop_start;
     vector_jerk[vector_count] = jerk;
     vector_code[vector_count] = code;
     vector_freq_o[vector_count] = freq_o;
+    vector_slope[vector_count] = slope;
     vector_tail[vector_count] = 0;
     vector_switch[vector_count] = 0;
     vector_phase[vector_count] = 0.0;
@@ -653,7 +665,7 @@ task automatic steer_channel;
   end
 
   // code rate that takes out a share of the error over the next millisecond
-  code_chips = real'(longint'($signed(disc_words[9]))) / 65536.0 * CODE_SLOPE;
+  code_chips = real'(longint'($signed(disc_words[9]))) / 65536.0 * vector_slope[number];
   code_seg = vector_code[number] +
       longint'((loop_closed ? CODE_GAIN : CODE_GAIN_FIT) * code_chips / (track_rate(band) *
       1.0e-3) * 2.0 ** 40);
@@ -697,7 +709,7 @@ task automatic test_vector_loop;
   open_disc_ring();
   u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   loop_first_count = 2 * 1024 * start_block;
-  if (!$value$plusargs("end_count=%d", end_count)) end_count = 40920 * 60;
+  if (!$value$plusargs("end_count=%d", end_count)) end_count = 40920 * 68;
   half_count = (loop_first_count + end_count) / 2;
 
   mark_rate("loop");

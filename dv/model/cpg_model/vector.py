@@ -35,7 +35,13 @@ LOOP_CODE_LIMIT = 0.05
 LOOP_FREQ_LIMIT = 2.0
 
 VECTOR_CHANNELS = {"l1": [0, 1, 2, 3], "l1l5": [0, 1, 2, 3, 24, 25]}
-LENGTH_MS = {"fetch_all": 8, "record_load": 14, "vector_loop": 62}
+LENGTH_MS = {"fetch_all": 8, "record_load": 14, "vector_loop": 70}
+
+# The closed loop narrows the L5 early-late spacing from 1 chip to half a
+# chip, which halves the variance of its code error. Software is told the
+# slope of D, 1 - spacing / 2 in chips, for its code loop.
+LOOP_SPACING = {BAND_L1: (4, 10), BAND_L5: (1, 5)}
+SAMPLES_PER_CHIP = {BAND_L1: 20, BAND_L5: 4}
 CN0 = {"fetch_all": 40.0, "record_load": 45.0, "vector_loop": 45.0}
 
 
@@ -142,6 +148,9 @@ def start_vector(folder, start_block):
         target, state = start_state(scenario, index, block, kind)
         script.comment(f"channel {channel}")
         empty_ring(script, channel)
+        if kind == "vector_loop":
+            near, far = LOOP_SPACING[item.band]
+            script.write(0x7000 + 32 * channel, near | (far << 8))
         loop_base = 0x6000 + 64 * channel
         config = loop_config(item.band, spec, item)
         script.write(loop_base + 0x00, config.int_len | (config.sym_len << 8))
@@ -164,8 +173,10 @@ def start_vector(folder, start_block):
         script.write(base + 0x08, MODE_PLL)
         script.write(base + 0x00, 1)
         script.check(base + 0x60, 0x5, 0xFF)
+        near = LOOP_SPACING[item.band][0]
+        slope = 1.0 - near / SAMPLES_PER_CHIP[item.band]
         starts.append((channel, item.band, block, state.freq_p, state.rate_p, state.jerk, state.code_seg,
-                       state.freq_o))
+                       state.freq_o, slope))
     script.save(os.path.join(folder, "start.txt"))
     if kind == "vector_loop":
         with open(os.path.join(folder, "loop_start.txt"), "w") as handle:
