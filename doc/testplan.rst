@@ -408,8 +408,9 @@ drives the clock term and each channel's own part drives its frequency term,
 both second-order loops of 3 Hz on the phase less the fitted phase at the end
 of the fit. A PLL alone would also pull the 5 Hz in, but its overshoot at a
 bandwidth that keeps the jitter well under 2 Hz lasts tens of milliseconds.
-The code loop takes out a tenth of the code error that ``DISC_CODE`` shows each
-millisecond during the fit and a twentieth after it. The test narrows the L5
+The code loop starts as a running mean of the code error that ``DISC_CODE``
+shows, taking out ``1/(n + 2)`` of it at the channel's record ``n``, and
+settles at a fiftieth. The test narrows the L5
 early-late spacing from one chip to half a chip (``SPACING`` 1 and 5),
 because the variance of the code error grows with the spacing.
 
@@ -453,7 +454,7 @@ because the variance of the code error grows with the spacing.
        software from the records alone and writes a segment for every record,
        switching three blocks after ``BLOCK``, with ``F_p`` from its estimate
        less the record's ``FREQ_O``. The memory is at 512 cycles. The run
-       covers 68 ms.
+       covers 78 ms.
      - Over the second half of the run, at every measurement epoch, code
        phase within 0.05 chip and Doppler within 2 Hz of the truth on every
        vector channel. No SEG_LATE flag or interrupt, and the record checks

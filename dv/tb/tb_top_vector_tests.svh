@@ -457,17 +457,16 @@ endtask
 // on the phase less the fitted phase at the end of the window, so the pull-in
 // leaves no phase step behind. A PLL alone at this C/N0 pulls a 5 Hz clock
 // error in with an overshoot that lasts tens of milliseconds. The code loop
-// takes out a tenth of the error that DISC_CODE shows each millisecond
-// during the fit, and a twentieth after it.
+// starts as a running mean of the code error that DISC_CODE shows, taking
+// out 1/(n + 2) of it at the channel's record n, and settles at a fiftieth.
 localparam real L1_CARRIER_HZ = 1575.42e6;
 localparam real L5_CARRIER_HZ = 1176.45e6;
 localparam real PI = 3.14159265358979;
 localparam real LOOP_ZETA = 0.707;
 localparam real LOOP_HZ = 3.0;
 localparam integer LOOP_FIT_MS = 20;
-// share of the code error taken out per millisecond, during the fit and after
-localparam real CODE_GAIN_FIT = 0.1;
-localparam real CODE_GAIN = 0.05;
+// smallest share of the code error taken out per record
+localparam real CODE_GAIN_MIN = 0.02;
 
 integer vector_count = 0;
 integer vector_channel[64];
@@ -479,6 +478,7 @@ longint vector_jerk[64];
 longint vector_code[64];
 longint vector_freq_o[64];
 real vector_slope[64];
+integer vector_records[64];
 integer vector_tail[64];
 longint vector_switch[64];
 real vector_phase[64];
@@ -540,6 +540,7 @@ task automatic read_loop_start;
     vector_code[vector_count] = code;
     vector_freq_o[vector_count] = freq_o;
     vector_slope[vector_count] = slope;
+    vector_records[vector_count] = 0;
     vector_tail[vector_count] = 0;
     vector_switch[vector_count] = 0;
     vector_phase[vector_count] = 0.0;
@@ -614,6 +615,7 @@ task automatic steer_channel;
   real gain_phase;
   real gain_freq;
   real code_chips;
+  real code_gain;
   real freq_hz;
   real ratio;
   logic [31:0] block;
@@ -666,9 +668,11 @@ task automatic steer_channel;
 
   // code rate that takes out a share of the error over the next millisecond
   code_chips = real'(longint'($signed(disc_words[9]))) / 65536.0 * vector_slope[number];
+  code_gain  = 1.0 / (vector_records[number] + 2);
+  if (code_gain < CODE_GAIN_MIN) code_gain = CODE_GAIN_MIN;
+  vector_records[number]++;
   code_seg = vector_code[number] +
-      longint'((loop_closed ? CODE_GAIN : CODE_GAIN_FIT) * code_chips / (track_rate(band) *
-      1.0e-3) * 2.0 ** 40);
+      longint'(code_gain * code_chips / (track_rate(band) * 1.0e-3) * 2.0 ** 40);
 
   // switch three blocks after BLOCK, and after the channel's last switch
   u_axil.read(band == 0 ? REG_BLOCK_L1 : REG_BLOCK_L5_VECTOR, block);
@@ -709,7 +713,7 @@ task automatic test_vector_loop;
   open_disc_ring();
   u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   loop_first_count = 2 * 1024 * start_block;
-  if (!$value$plusargs("end_count=%d", end_count)) end_count = 40920 * 68;
+  if (!$value$plusargs("end_count=%d", end_count)) end_count = 40920 * 78;
   half_count = (loop_first_count + end_count) / 2;
 
   mark_rate("loop");

@@ -546,13 +546,13 @@ top_record_load_l1l5_TIMEOUT := 3600
 TESTS += top_vector_loop_l1
 top_vector_loop_l1_FILES := dv/tb/files_l1.f
 top_vector_loop_l1_TOP := tb_top
-top_vector_loop_l1_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=26000000
+top_vector_loop_l1_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=30000000
 top_vector_loop_l1_SEED := 95
 top_vector_loop_l1_TIMEOUT := 3600
 
 TESTS += top_vector_loop_l1l5
 top_vector_loop_l1l5_FILES := dv/tb/files_l1l5.f
 top_vector_loop_l1l5_TOP := tb_top
-top_vector_loop_l1l5_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=26000000
+top_vector_loop_l1l5_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=30000000
 top_vector_loop_l1l5_SEED := 96
 top_vector_loop_l1l5_TIMEOUT := 3600

@@ -35,7 +35,7 @@ LOOP_CODE_LIMIT = 0.05
 LOOP_FREQ_LIMIT = 2.0
 
 VECTOR_CHANNELS = {"l1": [0, 1, 2, 3], "l1l5": [0, 1, 2, 3, 24, 25]}
-LENGTH_MS = {"fetch_all": 8, "record_load": 14, "vector_loop": 70}
+LENGTH_MS = {"fetch_all": 8, "record_load": 14, "vector_loop": 80}
 
 # The closed loop narrows the L5 early-late spacing from 1 chip to half a
 # chip, which halves the variance of its code error. Software is told the
