@@ -414,6 +414,51 @@ settles at a fiftieth. The test narrows the L5
 early-late spacing from one chip to half a chip (``SPACING`` 1 and 5),
 because the variance of the code error grows with the spacing.
 
+The figures below were measured with ``make test TESTS_ONLY="top_fetch_all_*
+top_record_load_* top_vector_loop_*" JOBS=2`` on the integrated design. The
+record latency is the upper bound defined above. Both ``top_fetch_all`` runs
+fail (see ``dv/xfail.list``), so their fetch times come from failing runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - L1 build
+     - L1/L5 build
+   * - ``top_fetch_all``
+     - worst fetch from the ``TAIL`` write, core cycles
+     - 3,028
+     - 4,928
+   * - ``top_fetch_all``
+     - worst fetch from the ``BLOCK`` read (budget 16,900), core cycles
+     - 3,290
+     - 5,303
+   * - ``top_record_load``
+     - records read, none lost
+     - 264
+     - 397
+   * - ``top_record_load``
+     - worst and mean record latency, core cycles
+     - 29,706 and 7,264
+     - 29,711 and 5,998
+   * - ``top_vector_loop``
+     - worst code error over the second half, chip
+     - 0.020
+     - 0.030
+   * - ``top_vector_loop``
+     - worst Doppler error over the second half, Hz
+     - 0.47
+     - 0.64
+   * - ``top_vector_loop``
+     - clock term at the end (truth 5 Hz at L1), Hz
+     - -5.035
+     - -4.921
+   * - ``top_vector_loop``
+     - worst record latency, core cycles
+     - 21,319
+     - 21,325
+
 .. list-table::
    :header-rows: 1
    :widths: 18 42 40
