@@ -451,7 +451,7 @@ fail (see ``dv/xfail.list``), so their fetch times come from failing runs.
      - 0.47
      - 0.64
    * - ``top_vector_loop``
-     - clock term at the end (truth 5 Hz at L1), Hz
+     - clock correction at the end, for a start error of 5 Hz at L1, Hz
      - -5.035
      - -4.921
    * - ``top_vector_loop``
