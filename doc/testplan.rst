@@ -412,7 +412,10 @@ The code loop starts as a running mean of the code error that ``DISC_CODE``
 shows, taking out ``1/(n + 2)`` of it at the channel's record ``n``, and
 settles at a fiftieth. The test narrows the L5
 early-late spacing from one chip to half a chip (``SPACING`` 1 and 5),
-because the variance of the code error grows with the spacing.
+because the variance of the code error grows with the spacing. Its band
+samples come from the integrating front end of the model
+(``Satellite.windowed_baseband``), because the code is judged against the
+truth.
 
 The figures below were measured with ``make test TESTS_ONLY="top_fetch_all_*
 top_record_load_* top_vector_loop_*" JOBS=2`` on the integrated design. The
@@ -445,15 +448,15 @@ fail (see ``dv/xfail.list``), so their fetch times come from failing runs.
    * - ``top_vector_loop``
      - worst code error over the second half, chip
      - 0.020
-     - 0.030
+     - 0.019
    * - ``top_vector_loop``
      - worst Doppler error over the second half, Hz
-     - 0.47
-     - 0.64
+     - 0.48
+     - 0.62
    * - ``top_vector_loop``
      - clock correction at the end, for a start error of 5 Hz at L1, Hz
-     - -5.035
-     - -4.921
+     - -5.047
+     - -4.887
    * - ``top_vector_loop``
      - worst record latency, core cycles
      - 21,319

@@ -61,8 +61,12 @@ def vector_spec(kind, build, seed=None, length_ms=None):
         channels = range(CHANNELS[build])
     satellites = [make_satellite(rng, channel, CN0[kind]) for channel in channels]
     milliseconds = length_ms or LENGTH_MS[kind]
+    # The closed loop is judged against the truth, so its band samples come
+    # from an integrating front end. Instant samples of square chips would
+    # let the code settle anywhere within half a sample.
+    window = 1.0 if kind == "vector_loop" else 0.0
     return ScenarioSpec(name=kind, build=build, seed=int(rng.integers(1, 1 << 30)), counts=40920 * milliseconds,
-                        satellites=satellites, epoch_start=40920, epoch_period=40920)
+                        satellites=satellites, epoch_start=40920, epoch_period=40920, window=window)
 
 
 def load_info(folder):
