@@ -385,8 +385,54 @@ START scripts, segments and checks come from the model commands ``vector``,
 ``vector-start``, ``vector-segments``, ``vector-search`` and ``vector-check``.
 The testbench reads the discriminator records from ring 132 itself.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - What it does
+     - Checks
+   * - ``top_fetch_all``
+     - Every channel of the build tracks at 40 dB-Hz with an empty prediction
+       ring and the memory at 512 cycles. The testbench times the steps of
+       the tightest band's ``BLOCK`` register (L5 in the L1/L5 build) and
+       reads it about 60 cycles before a step. It then gives every channel one
+       segment, 3 Hz off the truth, in entry 0 of its ring, switching at the
+       first sample three blocks of its band after the value read, and writes
+       every ``TAIL`` at once.
+     - No SEG_LATE interrupt. Every measurement record bit for bit with the
+       model, which applies each segment on its switch sample, so a switch
+       one sample off shows in the carrier phase of the next record. Every
+       queue holds one entry (``LEVEL``) before the first switch. The fetch
+       time of every target, from its ``TAIL`` write to the last beat of the
+       burst that reads the entry (probed on the AXI ports), and from the
+       ``BLOCK`` read, which must be within 16,900 cycles.
+   * - ``top_record_load``
+     - Every channel tracks at 45 dB-Hz with ``AIDING`` = 0x8 (RECORD) from
+       its START, 1-ms integrations and 1-ms measurement epochs. 1 ms after
+       the START an 8 ms L1 search on slot 0 writes its 128 KB map to
+       ring 130. The run covers 12 ms of records.
+     - ``RECORDS_LOST`` 0, ``LOST`` 0 in every record, the aiding word 0x8,
+       ``INT_LEN`` 1, every channel's records in order with ``PERIOD`` one up
+       each time and one per millisecond after the first two, ``RECORDS`` equal to the
+       records read, the search result and map in their rings, no
+       measurement record dropped. Reports the worst and mean record latency.
+   * - ``top_vector_loop``
+     - Four L1 channels (and two L5 channels in the L1/L5 build) at 45 dB-Hz
+       start with ``AIDING`` = 0xD (RECORD, CARRIER 2, CODE 1) from the truth,
+       their code 0.1 chip ahead or behind and their frequency off by a
+       receiver clock error of 5 Hz at L1. The testbench plays flight
+       software from the records alone and writes a segment for every record,
+       switching three blocks after ``BLOCK``, with ``F_p`` from its estimate
+       less the record's ``FREQ_O``. The memory is at 512 cycles. The run
+       covers 78 ms.
+     - Over the second half of the run, at every measurement epoch, code
+       phase within 0.05 chip and Doppler within 2 Hz of the truth on every
+       vector channel. No SEG_LATE flag or interrupt, and the record checks
+       of ``top_record_load``.
+
 The fetch rule holds at the testbench memory's worst read latency, which we
-set at 512 core cycles (1.4 us at 360 MHz). That is a latency a DDR read can
+set at 512 core cycles (1.4 µs at 360 MHz). That is a latency a DDR read can
 show through an SoC interconnect under heavy load, and it is well above the
 few hundred nanoseconds of an idle one. ``+mem_read_latency=N`` holds the
 first beat of every read burst at least ``N`` cycles after its AR handshake.
@@ -410,12 +456,11 @@ of the fit. A PLL alone would also pull the 5 Hz in, but its overshoot at a
 bandwidth that keeps the jitter well under 2 Hz lasts tens of milliseconds.
 The code loop starts as a running mean of the code error that ``DISC_CODE``
 shows, taking out ``1/(n + 2)`` of it at the channel's record ``n``, and
-settles at a fiftieth. The test narrows the L5
-early-late spacing from one chip to half a chip (``SPACING`` 1 and 5),
-because the variance of the code error grows with the spacing. Its band
-samples come from the integrating front end of the model
-(``Satellite.windowed_baseband``), because the code is judged against the
-truth.
+settles at a fiftieth. The test narrows the L5 early-late spacing from one
+chip to half a chip (``SPACING`` 1 and 5), because the variance of the code
+error grows with the spacing. Its band samples come from the integrating
+front end of the model (``Satellite.windowed_baseband``), because the code is
+judged against the truth.
 
 The figures below were measured with ``make test TESTS_ONLY="top_fetch_all_*
 top_record_load_* top_vector_loop_*" JOBS=2`` on the integrated design. The
@@ -461,53 +506,6 @@ fail (see ``dv/xfail.list``), so their fetch times come from failing runs.
      - worst record latency, core cycles
      - 21,319
      - 21,325
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 42 40
-
-   * - Test
-     - What it does
-     - Checks
-   * - ``top_fetch_all``
-     - Every channel of the build tracks at 40 dB-Hz with an empty prediction
-       ring and the memory at 512 cycles. The testbench times the steps of
-       the tightest band's ``BLOCK`` register (L5 in the L1/L5 build) and
-       reads it about 60 cycles before a step. It then gives every channel one
-       segment, 3 Hz off the truth, in entry 0 of its ring, switching at the
-       first sample three blocks of its band after the value read, and writes
-       every ``TAIL`` at once.
-     - No SEG_LATE interrupt. Every measurement record bit for bit with the
-       model, which applies each segment on its switch sample, so a switch
-       one sample off shows in the carrier phase of the next record. Every
-       queue holds one entry (``LEVEL``) before the first switch. The fetch
-       time of every target, from its ``TAIL`` write to the last beat of the
-       burst that reads the entry (probed on the AXI ports), and from the
-       ``BLOCK`` read, which must be within 16,900 cycles.
-   * - ``top_record_load``
-     - Every channel tracks at 45 dB-Hz with ``AIDING`` = 0x8 (RECORD) from
-       its START, 1-ms integrations and 1-ms measurement epochs. 1 ms after
-       the START an 8 ms L1 search on slot 0 writes its 128 KB map to
-       ring 130. The run covers 12 ms of records.
-     - ``RECORDS_LOST`` 0, ``LOST`` 0 in every record, the aiding word 0x8,
-       ``INT_LEN`` 1, every channel's records in order with ``PERIOD`` one up
-       each time and at least one per millisecond, ``RECORDS`` equal to the
-       records read, the search result and map in their rings, no
-       measurement record dropped. Reports the worst and mean record latency.
-   * - ``top_vector_loop``
-     - Four L1 channels (and two L5 channels in the L1/L5 build) at 45 dB-Hz
-       start with ``AIDING`` = 0xD (RECORD, CARRIER 2, CODE 1) from the truth,
-       their code 0.1 chip ahead or behind and their frequency off by a
-       receiver clock error of 5 Hz at L1. The testbench plays flight
-       software from the records alone and writes a segment for every record,
-       switching three blocks after ``BLOCK``, with ``F_p`` from its estimate
-       less the record's ``FREQ_O``. The memory is at 512 cycles. The run
-       covers 78 ms.
-     - Over the second half of the run, at every measurement epoch, code
-       phase within 0.05 chip and Doppler within 2 Hz of the truth on every
-       vector channel. No SEG_LATE flag or interrupt, and the record checks
-       of ``top_record_load``.
-
 
 Lane cases
 ~~~~~~~~~~
