@@ -73,17 +73,18 @@ end
 // ---------------------------------------------------------------------
 // Discriminator records
 // ---------------------------------------------------------------------
-logic   [31:0] disc_words             [DISC_WORDS];
+logic   [31:0] disc_words              [DISC_WORDS];
 integer        disc_head = 0;
 integer        disc_seen = 0;
 integer        disc_file = 0;
 longint        disc_latency_worst = 0;
+string         disc_latency_where = "";
 longint        disc_latency_sum = 0;
 integer        disc_latency_count = 0;
-integer        disc_by_channel        [        64];
-longint        disc_last_period       [        64];
-bit            disc_channel_seen      [        64];
-logic   [ 3:0] disc_word_expected     [        64];
+integer        disc_by_channel         [        64];
+longint        disc_last_period        [        64];
+bit            disc_channel_seen       [        64];
+logic   [ 3:0] disc_word_expected      [        64];
 
 task automatic open_disc_ring;
   integer ring;
@@ -154,7 +155,10 @@ task automatic check_disc_record(input integer entry);
     latency = disc_done[entry] - band_block_end[band_block];
     if (latency <= 0)
       fail($sformatf("channel %0d record at block %0d written before its block", channel, block));
-    if (latency > disc_latency_worst) disc_latency_worst = latency;
+    if (latency > disc_latency_worst) begin
+      disc_latency_worst = latency;
+      disc_latency_where = $sformatf("channel %0d, block %0d", channel, block);
+    end
     disc_latency_sum += latency;
     disc_latency_count++;
   end
@@ -218,9 +222,10 @@ task automatic check_disc_totals(input longint first_count, input longint last_c
            lost);
   if (disc_latency_count > 0)
     $display(
-        "%t record latency: worst %0d core cycles, mean %0d, over %0d records",
+        "%t record latency: worst %0d core cycles (%s), mean %0d, over %0d records",
         $realtime,
         disc_latency_worst,
+        disc_latency_where,
         disc_latency_sum / disc_latency_count,
         disc_latency_count
     );
