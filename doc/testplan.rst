@@ -674,6 +674,77 @@ cycle.
 The bound checker asserts that every lookup is for a channel of the build and
 is answered exactly three cycles later, and covers two lookups in a row.
 
+Aiding word and record path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_loop_aiding`` drives ``cpg_loop_aiding`` alone and compares every use and
+every ``AIDING`` status read with a model of its own. The model takes the
+requests of one cycle in the order use, command, aid, time break, which is the
+order the unit defines for requests of the same channel that meet.
+
+``tb_loop_record`` drives ``cpg_loop_record`` with records of random content
+and a bus responder that answers each request after a random wait, refuses
+some, takes beats at a random rate and answers some records with an error.
+The model keeps the records held, the loss count of every channel and the
+two counters. Every beat of every written record is compared with the record
+as it must reach the ring (``LOST`` from the model, words 26 to 31 and the
+unused bits zero). A test ends with one record per channel through a bus that
+takes everything, so the counts still held show in ``LOST``, and the sum of
+``LOST`` over a channel's written records must then equal its lost records
+when its count never saturated. ``RECORDS``, ``RECORDS_LOST`` and the number
+of RECORD pulses are compared whenever the unit is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``aiding_directed``
+     - A pending word at distances 0, 2^31 - 1 and 2^31 from its block and
+       one block before it, with blocks near 0, 2^31 and 2^32, a second aid
+       replacing the first before it takes effect, START, STOP and a time
+       break clearing a pending word, kinds 0 and 3 changing nothing, and a
+       use meeting an aid and a START of its channel.
+   * - ``aiding_random``
+     - 60,000 cycles of commands, aids, uses and rare time breaks and
+       resets, mostly on three channels so that they meet, with blocks close
+       to the pending block and near the 2^31 edge, and channels past the
+       last one.
+   * - ``record_bursts``
+     - 300 bursts of up to 30 records with random gaps, with the bus's wait,
+       refusal, error and data rates changed for every burst. The run fails
+       without a FIFO drop, a refusal and an error.
+   * - ``record_full``
+     - Back-to-back records on four channels against a slow bus, at least 100
+       FIFO drops.
+   * - ``record_saturation``
+     - 70,000 back-to-back records of one channel against a bus that refuses
+       every record, then a record that must carry ``LOST`` = 65535, with
+       ``RECORDS_LOST`` counting every loss.
+   * - ``record_reset``
+     - 40 resets of one to three cycles while records are requested,
+       streamed or waiting for their done, each followed by a record in the
+       first cycle after the reset that must be written whole.
+
+Every test also runs with 36 channels under the same name with ``_l1l5``
+appended. ``aiding_random_verilator`` and ``record_bursts_verilator`` run
+``aiding_random`` and ``record_bursts`` on the second simulator.
+
+The bound checker of ``cpg_loop_aiding`` follows every channel from the ports
+and asserts that the first use at or after the pending block gets the pending
+word, that a use before it gets the word in force, that a use with nothing
+pending gets the word in force, and that the status read agrees. The checker
+of ``cpg_loop_record`` asserts that every record is pushed or dropped in the
+next cycle and dropped only with eight held, that the records in equal those
+written, lost and held, that the FIFO level follows pushes and releases, that
+one request is open at a time with the right ring and beat count, that an
+accepted record sends exactly eight beats before its done, and that RECORD
+pulses two cycles after each done without error. Cover points include a
+pending word applied at distance 2^31 - 1, an aid replacing a pending one,
+a FIFO drop, a refusal, an error and a push meeting a bus drop of any
+channel.
+
 Prediction queues
 ~~~~~~~~~~~~~~~~~
 
@@ -681,11 +752,13 @@ Prediction queues
 ``tb_pred_l1l5``) against a model of its own that keeps every prediction ring,
 every queue and the reader's requests in flight. The reader model takes a
 request after 0 to 3 cycles, fails the run on a fifth request in flight or a
-second one for the same ring, and answers them in order once their latency has passed, with random gaps between beats, the done 1
-to 4 cycles after the last beat, and sometimes the next request's first beat in
-the cycle of a done. With ``+done_with_last_pct`` some dones come with the last
-beat instead. The latency is 1 to 20 cycles, or fixed with
-``+read_latency``. The bus side of a flush is modelled too: the move empties the
+second one for the same ring, and answers each once its latency has passed.
+The beats come in request order with random gaps, often before the done of an
+earlier request, and each done comes 1 to 4 cycles after the request's last
+beat and after every earlier done (with ``+done_with_last_pct``, some come with
+the last beat). An open request that reads nothing holds back later beats until
+its done, which may come with the next beat. The latency is 1 to 20 cycles, or
+fixed with ``+read_latency``. The bus side of a flush is modelled too: the move empties the
 ring, a request taken before it leaves ``HEAD`` alone, and ``skip_req_ready``
 comes after a random wait. Every lookup answer, queue level and counter is
 compared, and ``flush_done`` is checked in every cycle.
@@ -726,6 +799,10 @@ compared, and ``flush_done`` is checked in every cycle.
      - A time break in the cycle of the flush, while the move waits for the
        bus and while a request waits for ready: ``flush_done`` in the next
        cycle, no move, and the target fetches again.
+   * - ``pred_flush_pick``, ``pred_flush_pick_l1l5``
+     - A flush 0 to 15 cycles after a pop made a full queue a candidate
+       again, so that some flushes come just after the target was picked. No
+       request of the target may start before its ring move.
    * - ``pred_tail_wake``, ``pred_tail_wake_l1l5``
      - 16 resting targets, each written and woken at a random point of the
        retry period, half of them with a request in flight that comes back
@@ -756,15 +833,15 @@ The fetch times were measured with ``make test TESTS_ONLY="pred_fetch_time*"``:
    * - ``pred_fetch_time``
      - 26
      - 256
-     - 1,980
+     - 1,962
    * - ``pred_fetch_time_l1l5``
      - 38
      - 256
-     - 2,796
+     - 2,803
    * - ``pred_fetch_time_slow_l1l5``
      - 38
      - 1,024
-     - 10,541
+     - 10,550
 
 The reader model adds no ring table accesses, so these times leave out what the
 bus spends per request beyond the latency.
@@ -772,8 +849,9 @@ bus spends per request beyond the latency.
 The bound checker asserts that at most four requests are in flight, each for a
 ring with no other request in flight, that the beats and the done of each
 request match its count, that ``skip_req_valid`` is raised only for the
-pending flush and never while a request of its ring waits for ready, that it
-is held until taken unless a time break ends the flush, and that every flush
+pending flush and never while a request of its ring waits for ready, that no
+new request of the flushed ring starts before the move, that the move is held
+until taken unless a time break ends the flush, and that every flush
 gets exactly one ``flush_done``, in the cycle after its move is taken or after
 the time break.
 
@@ -838,8 +916,9 @@ below runs in both builds (``_l1l5`` suffix for the L1/L5 build).
        fails 30% of the rest. The ``LOST`` fields of the written records plus
        the count still held add up to ``RECORDS_LOST``.
 
-The bound checker asserts that the word is asked for exactly once per
-integration that passed the check, for a channel of the build, that a record
+The checkers of ``cpg_loop_aiding`` and ``cpg_loop_record`` are bound in
+these runs too. The loop's own bound checker asserts that the word is asked
+for exactly once per integration that passed the check, for a channel of the build, that a record
 leaves only with a status word of an active channel whose word has ``RECORD``
 set and always then, that a fallback comes only with a mismatch detection, and
 that record writes go one at a time to ring 132 with eight beats after an
@@ -1351,6 +1430,20 @@ assertion in the bound checkers, so the simulation tests check it too.
        register writes move a pointer only while the ring is disabled and
        idle; no commit in the table names an invalid ring
      - one table entry followed, unbounded (k-induction, depth 4)
+   * - ``loop_aiding``
+     - for one channel followed from the ports, with free requests on every
+       other channel: after an aid for block ``b`` the first use at or after
+       ``b`` gets the aid's word, later uses get it as the word in force, no
+       use before ``b`` gets anything but the word in force, until the next
+       START, STOP, aid or time break; the ``AIDING`` status agrees
+     - 24 and 36 channels, unbounded (k-induction, depth 5)
+   * - ``loop_record``
+     - every record is written, counted in ``RECORDS_LOST`` or still held,
+       a record is dropped only with eight held, one request is open at a
+       time, and every accepted record sends exactly eight beats, none of
+       them waiting more than three cycles on the unit, before its done
+     - 24 and 36 channels, free bus within the write client protocol,
+       unbounded (k-induction, depth 14)
    * - ``tables`` (ctab, mbox)
      - one grant at a time to a lane that asks, one answer per grant, the
        answer the last value written before the grant (mailbox: zero after a

@@ -189,8 +189,9 @@ Dump intake
 A dump carries six complex 36-bit sums (tap ``t`` has I at
 ``acc[72t +: 36]`` and Q at ``acc[72t + 36 +: 36]``), the channel, the run, the
 ended period count ``p``, the epoch's tracking index, the block ``k`` of the
-epoch sample and flags. The loop uses the early, prompt, late and noise taps.
-The very-early and very-late taps are not used.
+epoch sample, flags and the lane's offset part at the epoch sample. The loop uses
+the early, prompt, late and noise taps. The very-early and very-late taps are
+not used, and the epoch index and the offset part only go into records.
 
 Each dump goes through these checks in order, and the first that applies ends
 its processing:
@@ -580,7 +581,11 @@ The word used decides the gating of the filter inputs (see "Loop filters"), the
 ``AIDED`` status bit, whether a wipe-mismatch detection enters the wipe fallback
 (see "Wipe-mismatch detector") and whether the integration writes a record.
 Every discriminator, lock flag and C/N0 estimate is computed whatever the word,
-and a correction is written for every processed integration as before.
+and a correction is written for every processed integration as before. For
+example, a channel in mode FLL_PLL with the word ``0xC`` (``RECORD``, ``CARRIER``
+2) updates with ``pk = fk = 0`` and ``dk = D``. Its corrections then have ``dR``
+of 0, its status words have ``AIDED`` set, and its records show ``GATE_DLL``
+alone.
 
 Discriminator records
 ---------------------

@@ -69,13 +69,16 @@ request has been taken and fewer than four are in flight, so the unit can ask
 for a new request every three cycles. Each request asks for as many entries as
 the queue has room for (``rd_req_count`` is 1 to 4) from ring ``t``.
 
-The reader answers the requests in the order it took them. Every request ends
-with its done, after its last beat or in the same cycle, and the beats of the
-next request may start in the cycle of that done. So a beat in the cycle of a
-done is the request's own last beat if it carries ``rd_data_last``, and the
-next request's first beat otherwise. The entries are written behind the
-queue's entries as they arrive, and they join the queue only when the request's
-done comes without an error, one cycle after the done.
+The reader answers the requests in the order it took them, the beats in one
+stream and the dones in another. A request's beats end with ``rd_data_last``,
+so the unit moves on to the next request at that mark, and the next request's
+beats may come before the done of the one before. A request that reads no entry
+has no beats, and the unit moves on at its done instead. The reader must
+therefore send such a done no later than the first beat of any later request
+of the unit. The entries are written behind the queue's entries as they
+arrive, and they join the queue only when the request's done comes without an
+error, one cycle after the done. A request's done comes after its last beat or
+with it.
 
 A request that comes back with fewer entries than asked for, or with an error,
 puts the target to rest. A resting target wakes in any of three ways:
@@ -133,14 +136,15 @@ order:
 
 A segment switches at or after the block when ``((s >> 10) - b) mod 2^32 <
 2^31`` for its switch tracking index ``s``, which is ``START >> 1`` on L1 and
-``START`` on L5. This is the specification's ``(s - 1024 b) mod 2^64 < 2^63``
-for every ``s`` below 2^42 and goes on to hold after ``BLOCK_L1`` and
-``BLOCK_L5`` wrap, as the block number is their 32 bits. We take the band from
-the target number: targets 24 to 35 of the L1/L5 build are L5 channels, and
-every other target is read as L1, as a search slot is never flushed. The unit
-keeps the switch block of every queued segment in four RAMs of ``NT`` words, one
-per queue slot, written as the segment's first beat pair arrives, so all four
-are read in the cycle of the pulse.
+``START`` on L5. This agrees with the rule ``(s - 1024 b) mod 2^64 < 2^63`` of
+Vector-tracking aiding, "Flush", whenever ``s`` is below 2^42 and the switch
+lies within 2^31 blocks of ``b``, and unlike that rule it still holds once the
+32-bit ``BLOCK_L1`` and ``BLOCK_L5`` have wrapped. We take the band from the
+target number: targets 24 to 35 of the L1/L5 build are L5 channels, and every
+other target is read as L1, as a search slot is never flushed. The unit keeps
+the switch block of every queued segment in four RAMs of one word per target,
+one RAM per queue slot, written as each segment arrives, so all four are read
+in the cycle of the pulse.
 
 A ``time_break`` in the cycle of the pulse or later, up to the cycle in which
 the move is taken, ends the flush. ``flush_done`` pulses in the next cycle,
