@@ -464,8 +464,7 @@ judged against the truth.
 
 The figures below were measured with ``make test TESTS_ONLY="top_fetch_all_*
 top_record_load_* top_vector_loop_*" JOBS=2`` on the integrated design. The
-record latency is the upper bound defined above. Both ``top_fetch_all`` runs
-fail (see ``dv/xfail.list``), so their fetch times come from failing runs.
+record latency is the upper bound defined above.
 
 .. list-table::
    :header-rows: 1
