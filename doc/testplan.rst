@@ -801,8 +801,9 @@ second one for the same ring, and answers each once its latency has passed.
 The beats come in request order with random gaps, often before the done of an
 earlier request, and each done comes 1 to 4 cycles after the request's last
 beat and after every earlier done (with ``+done_with_last_pct``, some come with
-the last beat). An open request that reads nothing holds back later beats until
-its done, which may come with the next beat. The latency is 1 to 20 cycles, or
+the last beat). As in the bus reader, a request that reads nothing is done 1 to
+4 cycles after it is taken or after the earlier dones, whichever is later, and
+no further request is taken until that done has come. The latency is 1 to 20 cycles, or
 fixed with ``+read_latency``. The bus side of a flush is modelled too: the move empties the
 ring, a request taken before it leaves ``HEAD`` alone, and ``skip_req_ready``
 comes after a random wait. Every lookup answer, queue level and counter is
@@ -878,15 +879,15 @@ The fetch times were measured with ``make test TESTS_ONLY="pred_fetch_time*"``:
    * - ``pred_fetch_time``
      - 26
      - 256
-     - 1,962
+     - 1,883
    * - ``pred_fetch_time_l1l5``
      - 38
      - 256
-     - 2,803
+     - 2,688
    * - ``pred_fetch_time_slow_l1l5``
      - 38
      - 1,024
-     - 10,550
+     - 10,376
 
 The reader model adds no ring table accesses, so these times leave out what the
 bus spends per request beyond the latency.
