@@ -1119,6 +1119,7 @@ module tb_top;
     finish();
   endtask
 
+  `include "tb_top_vector_tests.svh"
   `include "tb_top_bias_tests.svh"
   `include "tb_top_time_tests.svh"
   `include "tb_top_reset_tests.svh"
@@ -1141,6 +1142,9 @@ module tb_top;
     case (test_name)
       "smoke":  test_smoke();
       "resets": test_resets();
+      "fetch_all": test_fetch_all();
+      "record_load": test_record_load();
+      "vector_loop": test_vector_loop();
       // One call per task. Verilator copies a task's body into every call, and
       // five calls of test_track made its largest C++ file 2.6 times larger.
       "track_one", "track_all", "segment", "bias", "bias_zero", "seg_code_meas", "track_short":
