@@ -397,7 +397,8 @@ The bus applies a ring move to an input ring of the build whatever its
 ``ENABLE`` and ``STOPPED`` bits, and ignores it for any other id. When the ring
 is ``BUSY``, the end of the transfer in flight leaves ``HEAD`` where the move
 put it. The bus reader accepts up to four requests in flight from one client.
-Their beats and dones come back in request order.
+Their dones come back in request order, and no beat of a request comes before
+the done of an earlier request of the same client that read nothing.
 
 Where requests meet
 -------------------
