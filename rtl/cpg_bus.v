@@ -258,6 +258,31 @@ module cpg_bus #(
       .irq             (irq)
   );
 
+  // only the prediction client's bit is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CPG_NUM_RD_CLIENTS-1:0] rd_asking;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`CPG_NUM_RD_CLIENTS-1:0] rd_held;
+  wire                           skip_clear;
+  reg                            skip_waited_reg;
+
+  // The ring move of cpg_pred waits while a lookup of the prediction read
+  // client is between its pick and its ready pulse, so cpg_pred sees ready and
+  // skip_req_ready in the order the table served them. Once a move has waited
+  // for such a lookup, no new lookup of the client is picked until the move is
+  // taken, which bounds its wait to one lookup.
+  assign skip_clear = !rd_asking[`CPG_RD_PRED] && !rd_req_ready[`CPG_RD_PRED];
+  assign rd_held = {{(`CPG_NUM_RD_CLIENTS - 1) {1'b0}}, skip_req_valid && skip_waited_reg} <<
+      `CPG_RD_PRED;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skip_waited_reg <= 1'b0;
+    end else begin
+      skip_waited_reg <= skip_req_valid && !skip_ready && (skip_waited_reg || !skip_clear);
+    end
+  end
+
   cpg_bus_ring #(
       .L5_EN(L5_EN)
   ) u_ring (
@@ -295,7 +320,7 @@ module cpg_bus #(
       .wr_res_valid       (tbl_wr_res_valid),
       .wr_res_status      (tbl_wr_res_status),
       .wr_res_addr        (tbl_wr_res_addr),
-      .skip_op_valid      (skip_req_valid),
+      .skip_op_valid      (skip_req_valid && skip_clear),
       .skip_op_ready      (skip_ready),
       .skip_op_ring       (skip_req_ring),
       .tail_wake_valid    (tail_wake_valid),
@@ -309,7 +334,7 @@ module cpg_bus #(
   cpg_bus_rd u_rd (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rd_req_valid    (rd_req_valid),
+      .rd_req_valid    (rd_req_valid & ~rd_held),
       .rd_req_ready    (rd_req_ready),
       .rd_req_ring     (rd_req_ring),
       .rd_req_count    (rd_req_count),
@@ -319,6 +344,7 @@ module cpg_bus #(
       .rd_done_valid   (rd_done_valid),
       .rd_done_count   (rd_done_count),
       .rd_done_error   (rd_done_error),
+      .rd_asking       (rd_asking),
       .op_valid        (tbl_rd_valid),
       .op_ready        (tbl_rd_ready),
       .op_commit       (tbl_rd_commit),

@@ -26,6 +26,7 @@ module cpg_bus_rd (
     output reg [                `CPG_NUM_RD_CLIENTS-1:0] rd_done_valid,
     output     [`CPG_NUM_RD_CLIENTS*`CPG_RD_COUNT_W-1:0] rd_done_count,
     output reg [                `CPG_NUM_RD_CLIENTS-1:0] rd_done_error,
+    output     [                `CPG_NUM_RD_CLIENTS-1:0] rd_asking,
 
     // ring table
     output                        op_valid,
@@ -143,6 +144,8 @@ module cpg_bus_rd (
 
   genvar gi;
   integer i;
+
+  assign rd_asking = asking_reg;
 
   generate
     for (gi = 0; gi < NC; gi = gi + 1) begin : g_done_count

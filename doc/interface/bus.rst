@@ -553,6 +553,27 @@ answered with ``skip_req_ready`` and changes nothing. A move is ordered against
 every other table operation by the grant, so an access that the table takes
 after ``skip_req_ready`` already sees the new ``HEAD``.
 
+cpg_pred must know which of its read requests the move skipped, so the bus
+keeps the move apart from the lookups of the prediction read client
+(``CPG_RD_PRED``). The move is not granted while such a lookup is under way,
+from the cycle after the reader picks it to its ``rd_req_ready`` pulse. A move
+that has waited for one lookup also keeps the reader from picking the next one
+of that client until the move is taken. ``skip_req_ready`` and the client's
+``rd_req_ready`` therefore never come in one cycle, and they come in the order
+in which the table served them. A request whose ``rd_req_ready`` comes before
+``skip_req_ready`` was taken before the move and reads entries that the move
+skips, while one whose ``rd_req_ready`` comes after reads only entries from the
+new ``HEAD`` on. A request still waiting for a ``BUSY`` ring is looked up again
+later, and so falls on the side of the move on which it is finally taken.
+
+Once the table has finished its sweep after reset, ``skip_req_ready`` comes at
+most 33 cycles after the first cycle of ``skip_req_valid``. Every table
+operation takes five cycles. The move waits for at most one lookup of the
+prediction client, which may itself wait behind the operation in progress and
+one of each other source (11 cycles to its grant, then 7 to its ready pulse),
+and then for the operation in progress and one of each of the two other
+sources. The bus checker asserts this bound.
+
 When the ring is ``BUSY`` with a read, the transfer goes on. Its beats and its
 done reach the client as usual, but its end leaves ``HEAD`` where the move put
 it. If one of its beats had an error, the ring is still stopped at the end and
@@ -632,6 +653,9 @@ see that order, so it is free, and the outcomes are:
    * - a ring move and a read request of the same ring
      - if the move is granted first, the request counts from the new ``HEAD``,
        otherwise the read is in flight when the move comes
+   * - a ring move and a request of the prediction read client
+     - never answered in one cycle, and ``rd_req_ready`` before
+       ``skip_req_ready`` means the request was taken before the move
    * - a ring move and a software write of ``TAIL`` of the same ring
      - the move sets ``HEAD`` to the ``TAIL`` before or after the write,
        whichever the table granted first

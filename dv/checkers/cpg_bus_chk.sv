@@ -43,7 +43,13 @@ module cpg_bus_chk (
     input [                `CPG_NUM_WR_CLIENTS-1:0] wr_data_valid,
     input [                `CPG_NUM_WR_CLIENTS-1:0] wr_data_ready,
     input [`CPG_NUM_WR_CLIENTS*`CPG_AXI_DATA_W-1:0] wr_data,
-    input [                `CPG_NUM_WR_CLIENTS-1:0] wr_done_valid
+    input [                `CPG_NUM_WR_CLIENTS-1:0] wr_done_valid,
+
+    // ring move and the lookups of the prediction client
+    input skip_req_valid,
+    input skip_req_ready,
+    input pred_asking,
+    input table_sweep
 );
 
   localparam NRD = `CPG_NUM_RD_CLIENTS;
@@ -249,40 +255,81 @@ module cpg_bus_chk (
     end
   endgenerate
 
+  // A ring move is never taken while a lookup of the prediction client is
+  // between its pick and its ready pulse, at most one such lookup is picked
+  // while a move waits, and the move is taken within 34 cycles once the table
+  // has swept its entries after reset
+  move_apart_from_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_req_ready |-> skip_req_valid && !pred_asking && !rd_req_ready[`CPG_RD_PRED])
+  else $error("ring move taken while a prediction lookup is under way");
+
+  logic skip_asked_before;
+  logic pred_asking_before;
+  int   lookups_in_move;
+  int   move_wait;
+
+  always @(posedge clk) begin
+    skip_asked_before  <= skip_req_valid;
+    pred_asking_before <= pred_asking;
+    if (!rst_n || !skip_req_valid || skip_req_ready) begin
+      lookups_in_move <= 0;
+    end else if (pred_asking && !pred_asking_before && skip_asked_before) begin
+      lookups_in_move <= lookups_in_move + 1;
+    end
+    if (!rst_n || !skip_req_valid || skip_req_ready || table_sweep) begin
+      move_wait <= 0;
+    end else begin
+      move_wait <= move_wait + 1;
+    end
+  end
+
+  one_lookup_per_move :
+  assert property (@(posedge clk) disable iff (!rst_n) lookups_in_move <= 1)
+  else $error("a ring move waited for a second prediction lookup");
+
+  move_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) move_wait <= 33)
+  else $error("ring move not taken within 34 cycles");
+
 endmodule
 
 bind cpg_bus cpg_bus_chk u_cpg_bus_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .reg_req_valid(reg_req_valid),
-    .reg_req_write(reg_req_write),
-    .reg_req_addr (reg_req_addr),
-    .reg_req_wdata(reg_req_wdata),
-    .reg_rsp_valid(reg_rsp_valid),
-    .s_axil_bvalid(s_axil_bvalid),
-    .s_axil_rvalid(s_axil_rvalid),
-    .irq          (irq),
-    .irq_status   (u_global.status_reg),
-    .irq_enable   (u_global.enable_reg),
-    .table_stage  (u_ring.stage_reg),
-    .rd_req_valid (rd_req_valid),
-    .rd_req_ready (rd_req_ready),
-    .rd_req_ring  (rd_req_ring),
-    .rd_req_count (rd_req_count),
-    .rd_data_valid(rd_data_valid),
-    .rd_data_last (rd_data_last),
-    .rd_done_valid(rd_done_valid),
-    .rd_done_count(rd_done_count),
-    .rd_done_error(rd_done_error),
-    .wr_req_valid (wr_req_valid),
-    .wr_req_ready (wr_req_ready),
-    .wr_req_accept(wr_req_accept),
-    .wr_req_ring  (wr_req_ring),
-    .wr_req_beats (wr_req_beats),
-    .wr_data_valid(wr_data_valid),
-    .wr_data_ready(wr_data_ready),
-    .wr_data      (wr_data),
-    .wr_done_valid(wr_done_valid)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .reg_req_valid (reg_req_valid),
+    .reg_req_write (reg_req_write),
+    .reg_req_addr  (reg_req_addr),
+    .reg_req_wdata (reg_req_wdata),
+    .reg_rsp_valid (reg_rsp_valid),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_rvalid (s_axil_rvalid),
+    .irq           (irq),
+    .irq_status    (u_global.status_reg),
+    .irq_enable    (u_global.enable_reg),
+    .table_stage   (u_ring.stage_reg),
+    .rd_req_valid  (rd_req_valid),
+    .rd_req_ready  (rd_req_ready),
+    .rd_req_ring   (rd_req_ring),
+    .rd_req_count  (rd_req_count),
+    .rd_data_valid (rd_data_valid),
+    .rd_data_last  (rd_data_last),
+    .rd_done_valid (rd_done_valid),
+    .rd_done_count (rd_done_count),
+    .rd_done_error (rd_done_error),
+    .wr_req_valid  (wr_req_valid),
+    .wr_req_ready  (wr_req_ready),
+    .wr_req_accept (wr_req_accept),
+    .wr_req_ring   (wr_req_ring),
+    .wr_req_beats  (wr_req_beats),
+    .wr_data_valid (wr_data_valid),
+    .wr_data_ready (wr_data_ready),
+    .wr_data       (wr_data),
+    .wr_done_valid (wr_done_valid),
+    .skip_req_valid(skip_req_valid),
+    .skip_req_ready(skip_req_ready),
+    .pred_asking   (u_rd.rd_asking[`CPG_RD_PRED]),
+    .table_sweep   (u_ring.sweep_reg)
 );
 
 bind cpg_bus cpg_axil_chk #(
