@@ -706,7 +706,14 @@ compared, and ``flush_done`` is checked in every cycle.
    * - ``pred_flush_in_flight``, ``pred_flush_in_flight_l1l5``
      - A flush while a refill waits 300 cycles for its answer (the entries are
        lost and ``HEAD`` stays where the move put it), and a flush while a
-       request waits for ready (no move until it is taken).
+       request waits for ready. The move is taken while the request waits, and
+       the request, taken after it, reads the segment written after the
+       answer.
+   * - ``pred_flush_wait``, ``pred_flush_wait_l1l5``
+     - Four rounds on three channels of each band of a flush while a refill
+       waits 100 to 500 cycles for ready, with 0 to 3 segments kept. The flush
+       is answered within 40 cycles, software then writes 1 to 6 segments, and
+       every one of them reaches the queue behind the kept ones, in order.
    * - ``pred_flush_break``, ``pred_flush_break_l1l5``
      - A time break in the cycle of the flush, while the move waits for the
        bus and while a request waits for ready: ``flush_done`` in the next
@@ -761,11 +768,14 @@ bus spends per request beyond the latency.
 The bound checker asserts that at most four requests are in flight, each for a
 ring with no other request in flight, that the beats and the done of each
 request match its count, that ``skip_req_valid`` is raised only for the
-pending flush and never while a request of its ring waits for ready, that no
+pending flush and in the cycle after it, that no
 new request of the flushed ring starts before the move, that the move is held
-until taken unless a time break ends the flush, and that every flush
-gets exactly one ``flush_done``, in the cycle after its move is taken or after
-the time break.
+until taken unless a time break ends the flush, that it is taken at most 34
+cycles after ``flush_valid`` and never in the cycle of a ``rd_req_ready``, and
+that every flush gets exactly one ``flush_done``, in the cycle after its move
+is taken or after the time break. The reader model of ``tb_pred`` keeps the
+bus's rule: no move from a pick to its ready pulse, the ring read in the ready
+cycle, and a request taken after the move reads from the moved ``HEAD``.
 
 Tracking loops and aiding
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -116,7 +116,6 @@ module cpg_pred #(
   wire [                   CW-1:0] commit_count;
   wire [                   NT-1:0] in_flight;
   wire [                   NT-1:0] resting;
-  wire [                   TW-1:0] request_target;
   wire                             trim_valid;
   wire [                   TW-1:0] trim_target;
   wire [`CPG_PRED_QUEUE_DEPTH-1:0] trim_after;
@@ -158,7 +157,6 @@ module cpg_pred #(
       .commit_count     (commit_count),
       .in_flight        (in_flight),
       .resting          (resting),
-      .request_target   (request_target),
       .fetch_pulse      (fetch_pulse),
       .error_pulse      (error_pulse)
   );
@@ -180,8 +178,6 @@ module cpg_pred #(
       .ram_wr_en     (ram_wr_en),
       .ram_wr_addr   (ram_wr_addr),
       .ram_wr_start  (ram_wr_data[63:0]),
-      .request_valid (rd_req_valid),
-      .request_target(request_target),
       .trim_valid    (trim_valid),
       .trim_target   (trim_target),
       .trim_after    (trim_after),

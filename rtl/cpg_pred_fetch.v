@@ -6,9 +6,10 @@
 // in a short list, and beats and dones go to the oldest request still waiting
 // for them. Entries are written behind the queue's entries as they arrive and
 // join the queue only when the request ends without an error. A request is
-// dropped when its target is disabled or flushed, or on a time break, and a
-// target whose ring came back short rests until the retry tick or a write of
-// the ring's TAIL.
+// dropped when its target is disabled, or on a time break, or when a flush of
+// its target comes before the bus has moved the ring past it. A target whose
+// ring came back short rests until the retry tick or a write of the ring's
+// TAIL.
 `include "cpg_defs.vh"
 `include "cpg_pred_defs.vh"
 
@@ -52,11 +53,10 @@ module cpg_pred_fetch #(
     output reg [                 `CPG_PRED_COUNT_W-1:0] commit_count,
 
     // status
-    output     [           NT-1:0] in_flight,
-    output     [           NT-1:0] resting,
-    output     [`CPG_TARGET_W-1:0] request_target,
-    output                         fetch_pulse,
-    output reg                     error_pulse
+    output     [NT-1:0] in_flight,
+    output     [NT-1:0] resting,
+    output              fetch_pulse,
+    output reg          error_pulse
 );
 
   localparam TW = `CPG_TARGET_W;
@@ -137,7 +137,6 @@ module cpg_pred_fetch #(
   wire [NT-1:0] grant;
   reg [TW-1:0] grant_target;
   reg [CW-1:0] offer_count;
-  reg [QL-1:0] offer_head;
 
   wire offer_held = flush_hold && (flush_hold_target == offer_target_reg);
   wire take_offer = offer_reg && !offer_held && !killed(
@@ -157,14 +156,12 @@ module cpg_pred_fetch #(
   always @(*) begin
     grant_target = {TW{1'b0}};
     offer_count  = {CW{1'b0}};
-    offer_head   = {QL{1'b0}};
     for (t = 0; t < NT; t = t + 1) begin
       if (grant[t]) begin
         grant_target = t[TW-1:0];
       end
       if (offer_target_reg == t[TW-1:0]) begin
         offer_count = queue_count[t*CW+:CW];
-        offer_head  = queue_head[t*QL+:QL];
       end
     end
   end
@@ -184,14 +181,29 @@ module cpg_pred_fetch #(
   // request waiting for the reader
   reg [TW-1:0] issue_target_reg;
   reg [CW-1:0] issue_room_reg;
-  reg [QL-1:0] issue_slot_reg;
   reg issue_dropped_reg;
   reg issue_woken_reg;
+  reg [QL-1:0] issue_slot;
 
+  always @(*) begin
+    issue_slot = {QL{1'b0}};
+    for (t = 0; t < NT; t = t + 1) begin
+      if (issue_target_reg == t[TW-1:0]) begin
+        issue_slot = queue_head[t*QL+:QL] + queue_count[t*CW+:QL];
+      end
+    end
+  end
+
+  // A flush does not drop the request that waits for the reader. The bus
+  // orders the ring move and the request's ready pulse as it served them, so
+  // a request taken while the flush still holds its target read the entries
+  // the move skips and is dropped, and one taken after the move reads only
+  // new entries and is kept. Its entries go behind what the trim kept, so the
+  // slot is taken from the queue when the reader takes the request.
   wire issue_taken = issue_valid_reg && rd_req_ready;
-  wire issue_killed = killed(
-      issue_target_reg, target_enable, time_break, flush_valid, flush_target
-  );
+  wire issue_killed = killed(issue_target_reg, target_enable, time_break, 1'b0, flush_target);
+  wire issue_before_move = (flush_valid && (flush_target == issue_target_reg)) ||
+      (flush_hold && (flush_hold_target == issue_target_reg));
   wire          issue_wake = (tail_wake_valid && (tail_wake_target == issue_target_reg)) ||
       (flush_valid && (flush_target == issue_target_reg));
 
@@ -266,7 +278,6 @@ module cpg_pred_fetch #(
       issue_valid_reg   <= 1'b0;
       issue_target_reg  <= {TW{1'b0}};
       issue_room_reg    <= {CW{1'b0}};
-      issue_slot_reg    <= {QL{1'b0}};
       issue_dropped_reg <= 1'b0;
       issue_woken_reg   <= 1'b0;
       list_target_reg   <= {(LIST * TW) {1'b0}};
@@ -299,7 +310,6 @@ module cpg_pred_fetch #(
         issue_valid_reg   <= 1'b1;
         issue_target_reg  <= offer_target_reg;
         issue_room_reg    <= DEPTH - offer_count;
-        issue_slot_reg    <= offer_head + offer_count[QL-1:0];
         issue_dropped_reg <= 1'b0;
         issue_woken_reg   <= 1'b0;
       end else begin
@@ -317,8 +327,8 @@ module cpg_pred_fetch #(
         if (issue_taken && (list_tail == k[LL-1:0])) begin
           list_target_reg[k*TW+:TW] <= issue_target_reg;
           list_room_reg[k*CW+:CW]   <= issue_room_reg;
-          list_slot_reg[k*QL+:QL]   <= issue_slot_reg;
-          list_dropped_reg[k]       <= issue_dropped_reg || issue_killed;
+          list_slot_reg[k*QL+:QL]   <= issue_slot;
+          list_dropped_reg[k]       <= issue_dropped_reg || issue_killed || issue_before_move;
           list_woken_reg[k]         <= issue_woken_reg || issue_wake;
         end
       end
@@ -365,11 +375,10 @@ module cpg_pred_fetch #(
     end
   end
 
-  assign rd_req_valid   = issue_valid_reg;
-  assign rd_req_ring    = `CPG_RING_PRED_BASE + {{(`CPG_RING_W - TW) {1'b0}}, issue_target_reg};
-  assign rd_req_count   = {{(`CPG_RD_COUNT_W - CW) {1'b0}}, issue_room_reg};
-  assign in_flight      = in_flight_reg;
-  assign resting        = resting_reg;
-  assign request_target = issue_target_reg;
+  assign rd_req_valid = issue_valid_reg;
+  assign rd_req_ring  = `CPG_RING_PRED_BASE + {{(`CPG_RING_W - TW) {1'b0}}, issue_target_reg};
+  assign rd_req_count = {{(`CPG_RD_COUNT_W - CW) {1'b0}}, issue_room_reg};
+  assign in_flight    = in_flight_reg;
+  assign resting      = resting_reg;
 
 endmodule

@@ -3,9 +3,9 @@
 // We keep the switch block of every queued segment in four small RAMs, one per
 // queue slot, so a flush reads all four of its target at once and marks the
 // slots whose segment switches at or after the flush block in the next cycle.
-// The target is then held from fetching, and once no request of it waits for
-// the reader we ask the bus to move the ring's HEAD to its TAIL. The flush is
-// done when the bus takes the move, or at once on a time break.
+// The target is held from fetching and we ask the bus at once to move the
+// ring's HEAD to its TAIL. The flush is done when the bus takes the move, or
+// at once on a time break.
 `include "cpg_defs.vh"
 `include "cpg_pred_defs.vh"
 
@@ -33,10 +33,6 @@ module cpg_pred_flush #(
     input                                          ram_wr_en,
     input [`CPG_TARGET_W+`CPG_PRED_QUEUE_LOG2-1:0] ram_wr_addr,
     input [                                  63:0] ram_wr_start,
-
-    // request waiting for the reader
-    input                     request_valid,
-    input [`CPG_TARGET_W-1:0] request_target,
 
     // queue trim and fetch hold
     output reg                             trim_valid,
@@ -100,7 +96,6 @@ module cpg_pred_flush #(
 
   // flush state
   wire move_taken = skip_req_valid && skip_req_ready;
-  wire request_waits = request_valid && (request_target == target_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -122,12 +117,10 @@ module cpg_pred_flush #(
         hold <= 1'b0;
       end
 
-      // The move is asked for once no request of the target waits for the
-      // reader, so it comes after every request of the target the bus takes
-      if (move_taken || time_break || flush_valid) begin
+      if (flush_valid) begin
+        skip_req_valid <= !time_break;
+      end else if (move_taken || time_break) begin
         skip_req_valid <= 1'b0;
-      end else if (hold && !request_waits) begin
-        skip_req_valid <= 1'b1;
       end
     end
   end

@@ -123,16 +123,29 @@ order:
    Segments of a ring follow each other in switch order, so these are exactly
    the segments that switch before the block. A lookup or pop of the target in
    that cycle sees the trimmed queue.
-#. A request of the target is dropped, its entries lost, if the pulse comes in
-   any cycle from the first cycle of ``rd_req_valid`` to the cycle of its done.
-   A request whose entries join in the cycle of the pulse is not dropped, and
-   its entries are trimmed like the others.
-#. The target is held from fetching. Once no request of the target waits for
-   ``rd_req_ready``, the unit raises ``skip_req_valid`` with ``skip_req_ring``
-   set to ``CPG_RING_PRED_BASE + t`` and holds it until ``skip_req_ready``. The
-   bus has then taken every request of the target before the move.
+#. In the cycle after the pulse the unit raises ``skip_req_valid`` with
+   ``skip_req_ring`` set to ``CPG_RING_PRED_BASE + t`` and holds it until
+   ``skip_req_ready``. The target is held from new fetches until then.
+#. A request of the target that the reader has taken is dropped, its entries
+   lost, if the pulse comes in any cycle from its ``rd_req_ready`` to the
+   cycle of its done. A request whose entries join in the cycle of the pulse
+   is not dropped, and its entries are trimmed like the others.
+#. A request of the target that still waits for ``rd_req_ready`` at the pulse
+   is dropped if it is taken in the cycle of the pulse or later, up to the
+   cycle of ``skip_req_ready``. It was then taken before the move and holds
+   entries that the move skips. If it is taken after ``skip_req_ready`` it is
+   kept, because it reads only entries written after the move. Its entries
+   join the queue behind the segments that the trim kept.
 #. ``flush_done`` pulses in the cycle after ``skip_req_ready``. The target is
    not resting and is fetched for as usual from then on.
+
+The bus never answers a request and a move in one cycle (Bus, "Ring move"),
+so a request taken in the cycle of ``skip_req_ready`` does not occur. It would
+count as taken before the move. With the bus's bound on the move,
+``flush_done`` comes at most 35 cycles after the ``flush_valid`` pulse once the
+bus has swept its ring table after reset, whatever
+the reader does with the requests of the target, so the flush never waits for
+a request that the reader holds back for a memory latency.
 
 A segment switches at or after the block when ``((s >> 10) - b) mod 2^32 <
 2^31`` for its switch tracking index ``s``, which is ``START >> 1`` on L1 and
@@ -153,10 +166,13 @@ no move is made. The time break empties every queue anyway. Channel control
 sends a flush only after the ``flush_done`` of the one before, and the unit
 handles one at a time.
 
-Example: with no request of target 30 waiting, a pulse in cycle ``F`` trims the
-queue at the end of cycle ``F + 1`` and raises ``skip_req_valid`` in cycle ``F +
-2``. If the bus takes the move in that cycle, ``flush_done`` pulses in cycle ``F
-+ 3``.
+Example: a pulse for target 30 in cycle ``F`` raises ``skip_req_valid`` in
+cycle ``F + 1`` and trims the queue at the end of that cycle. If the bus takes
+the move in cycle ``F + 1``, ``flush_done`` pulses in cycle ``F + 2``. Suppose a
+request of target 30 for two entries has waited for ``rd_req_ready`` since
+cycle ``F - 10`` and the reader takes it in cycle ``F + 300``. It is kept, and
+the entries it reads are the first two that software wrote after the command's
+answer.
 
 Lookups and pops
 ----------------

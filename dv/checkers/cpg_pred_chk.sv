@@ -157,9 +157,13 @@ module cpg_pred_chk #(
       rd_data_valid && rd_data_last |-> open_beats[beat_entry] % 2 == 1)
   else $error("last beat in the middle of an entry");
 
-  // flushes: one at a time, the ring move only when no request of the target
-  // waits, held until taken or cut short, and one answer per flush
+  // flushes: one at a time, the ring move asked for in the next cycle and held
+  // until taken or cut short, and one answer per flush. With the bus's table
+  // arbitration the move is taken at most MOVE_MAX cycles after flush_valid.
+  localparam MOVE_MAX = 34;
+
   logic       flush_pending;
+  int         flush_age;
   logic [5:0] flush_pending_target;
   logic       skip_was_waiting;
   logic [7:0] skip_last_ring;
@@ -168,6 +172,7 @@ module cpg_pred_chk #(
   always @(posedge clk) begin
     skip_was_waiting <= rst_n && skip_req_valid && !skip_req_ready;
     skip_last_ring   <= skip_req_ring;
+    flush_age        <= flush_valid ? 1 : flush_age + 1;
     if (!rst_n) begin
       flush_pending <= 1'b0;
       done_due      <= 1'b0;
@@ -196,10 +201,21 @@ module cpg_pred_chk #(
       skip_req_valid |-> flush_pending && skip_req_ring == {2'b00, flush_pending_target})
   else $error("ring move of ring %0d without its flush", skip_req_ring);
 
-  skip_after_requests :
+  skip_at_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skip_req_valid |-> !(rd_req_valid && rd_req_ring == skip_req_ring))
-  else $error("ring move of ring %0d while a request of it waits", skip_req_ring);
+      flush_valid && !time_break |=> skip_req_valid || time_break)
+  else $error("ring move not asked for in the cycle after the flush");
+
+  flush_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_pending |-> flush_age <= MOVE_MAX)
+  else $error("ring move not taken %0d cycles after the flush", MOVE_MAX);
+
+  // The bus never answers a request and a move in one cycle, so a request is
+  // plainly before or after the move
+  move_apart_from_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_req_valid && skip_req_ready |-> !(rd_req_valid && rd_req_ready))
+  else $error("ring move and a read request taken in one cycle");
 
   no_fetch_while_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -147,8 +147,11 @@ module tb_pred #(
   longint next_start     [NT];
   int     posted;
 
-  // Reader model. A request waits a few cycles for ready, or as long as its
-  // target is stalled, and then joins the requests in flight. Once its latency
+  // Reader model. A request waits as long as its target is stalled, is then
+  // picked and gets ready a few cycles later, and joins the requests in flight.
+  // The ring is read in the ready cycle. As in the bus, no ring move is taken
+  // from the cycle after a pick to the ready cycle, and a move that had to wait
+  // for a pick holds further picks until it is taken. Once its latency
   // has passed it sends its beats, in request order but possibly before the
   // done of an earlier request, and its done 1 to 4 cycles after its last beat
   // and after every earlier done. An open request that reads nothing holds
@@ -161,6 +164,8 @@ module tb_pred #(
   int          accept_count;
   int          accept_wait;
   bit          accept_dropped;
+  bit          accept_picked;
+  bit          accept_flushed;
   int          stall_target;
   int          last_wait_cycle;
 
@@ -206,6 +211,13 @@ module tb_pred #(
   int          moves;
   int          trimmed;
   int          moved_requests;
+  bit          move_now;
+  bit          skip_waited;
+  int          skip_wait;
+  int          flush_valid_cycle;
+  int          flush_answer_most;
+  int          waiting_kept;
+  int          waiting_dropped;
 
   // counts the registers must match
   int          fetches;
@@ -294,6 +306,11 @@ module tb_pred #(
     return !target_enable[t] || time_break || (flush_valid && int'(flush_target) == t);
   endfunction
 
+  // a request waiting for ready loses its entries in this cycle
+  function automatic bit waiting_killed(int t);
+    return !target_enable[t] || time_break;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_step();
@@ -305,6 +322,8 @@ module tb_pred #(
 
   task automatic reset_step();
     accept_busy = 0;
+    skip_waited = 0;
+    skip_wait   = 0;
     read_open   = 0;
     read_head   = 0;
     rd_req_ready   <= 1'b0;
@@ -465,17 +484,24 @@ module tb_pred #(
 
     flush_step();
     dma_step();
+    skip_step();
     client_step();
   endtask
 
-  // Flush answers and ring moves. The bus takes a move after a random wait,
-  // or holds it while skip_stall is set.
+  // Flush answers and ring moves. The move is asked for in the cycle after
+  // the flush.
   task automatic flush_step();
     if (flush_done !== done_expected) begin
       fail($sformatf("flush_done %0d, expected %0d", flush_done, done_expected));
     end
-    if (flush_done) flush_open = 0;
+    if (flush_done) begin
+      flush_open = 0;
+      if (cycles - flush_valid_cycle > flush_answer_most) begin
+        flush_answer_most = cycles - flush_valid_cycle;
+      end
+    end
     done_expected = 0;
+    move_now = skip_req_valid && skip_req_ready;
 
     if (skip_req_valid) begin
       if (!flush_pending) begin
@@ -483,10 +509,7 @@ module tb_pred #(
       end else if (int'(skip_req_ring) != flush_pending_target) begin
         fail($sformatf("ring move of ring %0d, flush of %0d", skip_req_ring, flush_pending_target));
       end
-      if (accept_busy && accept_target == int'(skip_req_ring)) begin
-        fail("ring move while a request of the target waits for the reader");
-      end
-    end else if (flush_pending && cycles - flush_start_cycle > 4 && cycles - last_wait_cycle > 4) begin
+    end else if (flush_pending && cycles > flush_start_cycle) begin
       fail($sformatf("flush of target %0d: no ring move asked", flush_pending_target));
     end
 
@@ -513,6 +536,8 @@ module tb_pred #(
 
     if (flush_valid) begin
       flushes++;
+      flush_valid_cycle = cycles;
+      if (accept_busy && accept_target == int'(flush_target)) accept_flushed = 1;
       if (flush_pending) fail("flush while another one is pending");
       if (time_break) begin
         done_expected = 1;
@@ -523,8 +548,21 @@ module tb_pred #(
         flush_start_cycle    = cycles;
       end
     end
+  endtask
 
-    skip_req_ready <= !skip_stall && ($urandom_range(0, 2) == 0);
+  // The bus side of a move: never in the cycles from a pick to its ready, and
+  // after a random wait of at most a few cycles, or held while skip_stall is set
+  task automatic skip_step();
+    bit asking;
+    asking = accept_busy && accept_picked;
+    if (!skip_req_valid || move_now) begin
+      skip_waited = 0;
+      skip_wait   = 0;
+    end else begin
+      skip_wait++;
+      if (asking) skip_waited = 1;
+    end
+    skip_req_ready <= !asking && !skip_stall && (skip_wait >= 4 || $urandom_range(0, 2) == 0);
   endtask
 
   task automatic send_beat(int i);
@@ -576,7 +614,7 @@ module tb_pred #(
     rd_data_last  <= 1'b0;
     rd_done_valid <= 1'b0;
 
-    if (accept_busy && killed(accept_target)) accept_dropped = 1;
+    if (accept_busy && waiting_killed(accept_target)) accept_dropped = 1;
     for (int n = 0; n < read_open; n++) begin
       int i;
       i = (read_head + n) % LIST;
@@ -589,7 +627,9 @@ module tb_pred #(
         accept_busy    = 1;
         accept_target  = int'(rd_req_ring);
         accept_count   = int'(rd_req_count);
-        accept_dropped = killed(accept_target);
+        accept_dropped = waiting_killed(accept_target);
+        accept_picked  = 0;
+        accept_flushed = flush_valid && int'(flush_target) == accept_target;
         accept_wait    = $urandom_range(0, 3);
         if (accept_count == 0 || accept_count > DEPTH - queue[accept_target].size()) begin
           fail($sformatf(
@@ -614,9 +654,16 @@ module tb_pred #(
       int i;
       i = (read_head + read_open) % LIST;
       fetches++;
+      // taken before the move of a flush of its target: dropped
+      if (move_now) fail("ready in the cycle of a ring move");
       read_target[i]  = accept_target;
-      read_dropped[i] = accept_dropped;
+      read_dropped[i] = accept_dropped ||
+          (flush_pending && flush_pending_target == accept_target);
       read_moved[i]   = 0;
+      if (accept_flushed) begin
+        if (read_dropped[i]) waiting_dropped++;
+        else waiting_kept++;
+      end
       if (ring_stopped[accept_target]) begin
         read_count[i] = 0;
         read_error[i] = 1;
@@ -632,10 +679,12 @@ module tb_pred #(
       read_open++;
       if (read_open > max_open) max_open = read_open;
       accept_busy = 0;
-    end else if (accept_target == stall_target) begin
+    end else if (!accept_picked && (accept_target == stall_target ||
+                                    (skip_req_valid && skip_waited))) begin
       last_wait_cycle = cycles;
     end else begin
       last_wait_cycle = cycles;
+      accept_picked   = 1;
       if (accept_wait == 0) begin
         rd_req_ready <= 1'b1;
       end else begin
@@ -948,6 +997,8 @@ module tb_pred #(
         pops_together, pop_meets_commit, double_pops);
     $display("         %0d flushes (%0d cut short), %0d segments trimmed, %0d moved requests",
              flushes, flushes_broken, trimmed, moved_requests);
+    $display("         %0d requests waiting at a flush kept, %0d dropped, longest answer %0d cycles",
+             waiting_kept, waiting_dropped, flush_answer_most);
     $display("         at most %0d requests in flight, %0d beats before an earlier done", max_open,
              beats_early);
     $display("         %0d beats with an empty done, %0d last beats with their done",
@@ -1176,27 +1227,28 @@ module tb_pred #(
       check_level(t);
       lookup(t);
 
-      // a request waiting for ready holds the ring move back
+      // A request waiting for ready does not hold the move back. It is taken
+      // after the move and reads the segment software writes after the answer.
       read_latency = 0;
       stall_target = t;
       pop_requests.push_back(t);
       while (!(accept_busy && accept_target == t)) @(posedge clk);
       repeat (5) @(posedge clk);
       send_flush(t, block - 32'd8);
+      wait_flush_done(40);
+      ring[t].push_back(segment_at(t, first + 64'd6000));
       repeat (50) @(posedge clk);
-      if (skip_req_valid) fail("ring move asked while a request waits");
-      if (!flush_open) fail("flush answered while a request waits");
       stall_target = -1;
-      wait_flush_done();
       quiet_target(t);
-      if (queue[t].size() != 0)
-        fail($sformatf("target %0d kept %0d, expected 0", t, queue[t].size()));
+      if (queue[t].size() != 1)
+        fail($sformatf("target %0d kept %0d, expected 1", t, queue[t].size()));
       check_level(t);
+      lookup(t);
 
       // the target fetches normally again
-      ring[t].push_back(segment_at(t, first + 64'd6000));
+      ring[t].push_back(segment_at(t, first + 64'd8000));
       wake_requests.push_back(t);
-      wait_level(t, 1, 400);
+      wait_level(t, 2, 400);
       quiet_target(t);
       check_level(t);
     end
@@ -1204,6 +1256,7 @@ module tb_pred #(
     $display("flush in flight: %0d flushes, %0d moved requests, %0d dropped", flushes,
              moved_requests, dropped_requests);
     if (moved_requests < targets.size()) fail("too few requests met a ring move");
+    if (waiting_kept < targets.size()) fail("too few waiting requests taken after a move");
     check_counters();
   endtask
 
@@ -1238,7 +1291,93 @@ module tb_pred #(
         check_level(t);
       end
     end
-    $display("flush at a pick: %0d flushes, %0d moved requests", flushes, moved_requests);
+    $display("flush at a pick: %0d flushes, %0d moved requests, %0d waiting kept, %0d dropped",
+             flushes, moved_requests, waiting_kept, waiting_dropped);
+    check_counters();
+  endtask
+
+  // A flush while a request of the target waits 100 to 500 cycles for ready.
+  // The flush is answered within a few cycles, software then writes new
+  // segments, and the request taken after the move brings them in behind the
+  // segments the trim kept. Every segment written after the answer must reach
+  // the queue in order.
+  task automatic test_flush_wait();
+    int targets[$];
+    flush_targets(targets);
+    enable_all(1);
+    repeat (1200) @(posedge clk);
+    quiet();
+    for (int round = 0; round < 4; round++) begin
+      foreach (targets[i]) begin
+        int t;
+        int kept;
+        int added;
+        int hold;
+        int start;
+        logic [31:0] block;
+        logic [63:0] first;
+        t     = targets[i];
+        kept  = $urandom_range(0, DEPTH - 1);
+        added = $urandom_range(1, 6);
+        hold  = $urandom_range(100, 500);
+        block = $urandom_range(32'h0010_0000, 32'h7fff_0000);
+        first = {22'd0, block, 10'd0};
+
+        // kept segments switch before the block, the rest at or after it
+        empty_target(t);
+        ring[t].delete();
+        for (int k = 0; k < DEPTH + 2; k++) begin
+          logic [63:0] index;
+          if (k < kept) index = first - {32'd0, 32'(2000 * (kept - k))};
+          else index = first + {32'd0, 32'(2000 * (k - kept))};
+          ring[t].push_back(segment_at(t, index));
+        end
+        wake_requests.push_back(t);
+        wait_level(t, DEPTH, 2000);
+        quiet_target(t);
+
+        // a pop makes room, and the refill waits for ready
+        stall_target = t;
+        pop_requests.push_back(t);
+        while (!(accept_busy && accept_target == t)) @(posedge clk);
+        if (kept > 0) kept--;
+        repeat ($urandom_range(0, 20)) @(posedge clk);
+        start = cycles;
+        send_flush(t, block);
+        wait_flush_done(40);
+        if (cycles - start > 40) fail($sformatf("flush answered after %0d cycles", cycles - start));
+        if (queue[t].size() != kept) begin
+          fail($sformatf("target %0d kept %0d, expected %0d", t, queue[t].size(), kept));
+        end
+
+        // software's segments after the answer, read by the waiting request
+        for (int k = 0; k < added; k++) begin
+          ring[t].push_back(segment_at(t, first + {32'd0, 32'(4096 * (k + 20))}));
+        end
+        if ($urandom_range(0, 1) == 0) wake_requests.push_back(t);
+        while (cycles - start < hold) @(posedge clk);
+        stall_target = -1;
+        wait_level(t, (kept + added < DEPTH) ? kept + added : DEPTH, 4000);
+        quiet_target(t);
+        check_level(t);
+
+        // every added segment comes through, in order
+        while (ring[t].size() > 0 || queue[t].size() > 0) begin
+          lookup(t);
+          pop_requests.push_back(t);
+          while (pop_requests.size() > 0) @(posedge clk);
+          if (ring[t].size() > 0) wake_requests.push_back(t);
+          repeat (60) @(posedge clk);
+          quiet_target(t);
+        end
+        check_level(t);
+      end
+    end
+    $display("flush while a request waits: %0d flushes, %0d waiting requests kept, %0d dropped",
+             flushes, waiting_kept, waiting_dropped);
+    $display("longest flush answer %0d cycles", flush_answer_most);
+    if (waiting_kept < 4 * targets.size()) fail("waiting requests not taken after the move");
+    if (moves != flushes) fail("a flush without its ring move");
     check_counters();
   endtask
 
@@ -1288,13 +1427,15 @@ module tb_pred #(
       wait_level(t, 1, 400);
       quiet();
       stall_target = t;
+      skip_stall = 1;
       pop_requests.push_back(t);
       while (!(accept_busy && accept_target == t)) @(posedge clk);
       send_flush(t, block);
       repeat (20) @(posedge clk);
-      if (skip_req_valid) fail("ring move asked while a request waits");
+      if (!skip_req_valid) fail("no ring move asked while a request waits");
       break_now = 1;
       wait_flush_done(8);
+      skip_stall = 0;
       stall_target = -1;
       quiet();
       if (queue[t].size() != 0) fail($sformatf("target %0d holds %0d", t, queue[t].size()));
@@ -1478,6 +1619,9 @@ module tb_pred #(
     beats_at_empty_done = 0;
     dones_with_last = 0;
     skip_stall = 0;
+    flush_answer_most = 0;
+    waiting_kept = 0;
+    waiting_dropped = 0;
     flushes = 0;
     flushes_broken = 0;
     moves = 0;
@@ -1534,6 +1678,7 @@ module tb_pred #(
       "tail_wake":       test_tail_wake();
       "fetch_time":      test_fetch_time();
       "reset_flush":     test_reset_flush();
+      "flush_wait":      test_flush_wait();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -39,3 +39,5 @@ $(eval $(call pred_test,pred_aiding_traffic_l1l5,tb_pred_l1l5,+test=traffic +flu
 $(eval $(call pred_test,pred_fetch_time_slow_l1l5,tb_pred_l1l5,+test=fetch_time +read_latency=1024,26,))
 $(eval $(call pred_test,pred_flush_pick,tb_pred,+test=flush_pick,27,))
 $(eval $(call pred_test,pred_flush_pick_l1l5,tb_pred_l1l5,+test=flush_pick,28,))
+$(eval $(call pred_test,pred_flush_wait,tb_pred,+test=flush_wait,29,))
+$(eval $(call pred_test,pred_flush_wait_l1l5,tb_pred_l1l5,+test=flush_wait,30,))
