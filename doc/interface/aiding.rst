@@ -377,7 +377,9 @@ Ports between the units
    * - ``skip_req_valid``, ``skip_req_ready``, ``skip_req_ring``
      - pred, bus
      - 1, 1, 8
-     - move ``HEAD`` to ``TAIL``, held until ready, applied in the ready cycle
+     - move ``HEAD`` to ``TAIL``, held until ready, applied in the ready cycle.
+       Never ready in the cycle of an ``rd_req_ready`` of the prediction read
+       client, and ready within 33 cycles
    * - ``tail_wake_valid``, ``tail_wake_target``
      - bus, pred
      - 1, 6
@@ -415,6 +417,10 @@ Where requests meet
      - the second replaces the first
    * - a flush and a lookup or pop of the same target in one cycle
      - the flush goes first
+   * - a flush and a request of the target waiting for ``rd_req_ready``
+     - the move does not wait for the request. A request taken before
+       ``skip_req_ready`` is dropped, and one taken after it is kept and reads
+       from the moved ``HEAD``
    * - a flush and a software write of ``TAIL``
      - cannot meet, because the write of ``CMD`` is answered only after the
        move has been taken

@@ -315,9 +315,18 @@ The command stays accepted (``RESULT`` ``0x104``) although the break puts the
 channel in IDLE. If ``flush_done`` has not come 56 cycles after the request,
 the write is answered anyway, to keep the register port within its 64 cycles.
 The flush then stays outstanding until its ``flush_done``, and a further AIDING
-with FLUSH is refused with BUSY until then. Note that the ring move may not
-have been taken when such an answer comes, so a ``TAIL`` written at once can
-lose its entries to the move.
+with FLUSH is refused with BUSY until then.
+
+cpg_pred answers a flush at most 35 cycles after ``flush_valid``, because the
+bus takes the ring move within a fixed number of cycles whatever the reader
+does (Prediction segments, "Flush for an AIDING command"). A command that
+reaches its commit without waiting sends ``flush_valid`` 7 cycles after the
+request, so ``flush_done`` comes at most 42 cycles after the request and the
+write is answered from it. The 56-cycle answer is kept as a fallback. It can
+only come first when the commit itself was held back by more than 15 cycles
+(by loss reports or status words ahead of it), and only then can the move
+follow the answer, so that a ``TAIL`` written at once loses its entries to the
+move.
 
 Example: L1 channel 7 tracks in scalar mode, ``BLOCK_L1`` reads 8990, and
 software wants the carrier external with records from block 9000 on, with the
