@@ -549,7 +549,10 @@ Bus records, ring move and deep reads
 of its own. The memory answers with random gaps on every channel, and for the
 deep reads with a random latency of up to 400 cycles per burst. The bound
 checker follows up to four requests per read client and matches each done to
-the beats of its request.
+the beats of its request. It also asserts that a ring move is never taken from
+the pick of a lookup of the prediction client to its ready pulse, that at most
+one such lookup is picked while a move waits, and that a move is taken within
+33 cycles of its request once the table sweep is over.
 
 .. list-table::
    :header-rows: 1
@@ -585,6 +588,14 @@ the beats of its request.
      - A core reset with deep reads, a record and moves in flight; the first
        move after the release waits for the table sweep, ring 132 is
        disabled and cleared, and deep reads work again.
+   * - ``bus_move_order``, ``bus_move_order_l1l5``
+     - The prediction client keeps up to four reads of one prediction ring in
+       flight at a latency of 20 to 300 cycles while the ring is refilled and
+       moved 150 times at random, and another client reads its own rings. A
+       read whose ready comes after a move's ready may hold only entries
+       written after that move. The run fails with fewer than 30 moves or 30
+       reads after a move. Without the bus's rule the check fails within one
+       run.
 
 Aiding word and record path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1026,7 +1026,7 @@ module tb_bus #(
                   test_name == "dma_mixed" || test_name == "reset" || test_name == "disc" ||
                   test_name == "three_writers" || test_name == "ring_move" ||
                   test_name == "tail_wake" || test_name == "read_depth" ||
-                  test_name == "reset_aiding");
+                  test_name == "reset_aiding" || test_name == "move_order");
     cycles = 0;
     errors = 0;
     response_ready_pct = 70;
@@ -1151,6 +1151,14 @@ module tb_bus #(
     wait (started);
     if (test_name == "reset_aiding") begin
       test_reset_aiding();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "move_order") begin
+      test_move_order();
       finish_test();
     end
   end

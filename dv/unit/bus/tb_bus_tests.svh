@@ -1485,3 +1485,120 @@ task automatic test_reset_aiding();
   depth_driver(0, '{0, 1, 0, 1}, '{5, 5, 5, 5}, 1);
   expect_read(ring_reg(0, R_HEAD), 10, OKAY);
 endtask
+
+// ---------------------------------------------------------------------------
+// Ring moves against deep reads of the prediction client
+// ---------------------------------------------------------------------------
+// Client 0 keeps up to four reads of prediction ring 2 in flight at a long
+// memory latency while the ring is refilled and moved, and client 1 reads
+// other rings. A read whose ready comes after a move's ready may hold only
+// entries written after that move, and every move is taken within its bound.
+task automatic test_move_order();
+  int r;
+  int seq_of[logic [DW-1:0]];
+  int produced;
+  int move_floor;
+  int floors[$];
+  int issued;
+  int done;
+  int moves;
+  int after_move;
+  int longest;
+  bit finished;
+  logic [DW-1:0] beats[$];
+
+  r = 2;
+  produced = 0;
+  move_floor = 0;
+  issued = 0;
+  done = 0;
+  moves = 0;
+  after_move = 0;
+  longest = 0;
+  finished = 0;
+  setup_ring(r, 64'h00_7000_0000, 64);
+  u_mem.r_latency_min = 20;
+  u_mem.r_latency_max = 300;
+  fork
+    // refills and moves, one at a time so a move sees a settled TAIL
+    begin
+      for (int it = 0; it < 150; it++) begin
+        logic [31:0] head;
+        int free;
+        int count;
+        read_reg(ring_reg(r, R_HEAD), head);
+        free = ring_size[r] - 1 - ring_count(r, ring_tail[r], int'(head));
+        count = $urandom_range(8, 1);
+        if (count > free) count = free;
+        if (count > 0) begin
+          int index = ring_tail_hi[r];
+          for (int e = 0; e < count; e++) begin
+            logic [DW-1:0] first = random_beat();
+            seq_of[first] = produced++;
+            u_mem.poke(entry_addr(r, index), first);
+            u_mem.poke(entry_addr(r, index) + 16, random_beat());
+            index = (index + 1) % ring_size[r];
+          end
+          ring_tail_hi[r] = index;
+          expect_write(ring_reg(r, R_TAIL), index, OKAY);
+          ring_tail[r] = index;
+        end
+        repeat ($urandom_range(60)) @(posedge clk);
+        if ($urandom_range(2) == 0) begin
+          int start = cycles;
+          ring_move(r);
+          if (cycles - start > longest) longest = cycles - start;
+          move_floor = produced;
+          moves++;
+        end
+      end
+      finished = 1;
+    end
+    // requests of client 0 for one to four entries
+    begin
+      while (!finished) begin
+        rd_ring_q[0]  <= RW'(r);
+        rd_count_q[0] <= CW'($urandom_range(4, 1));
+        rd_valid_q[0] <= 1'b1;
+        forever begin
+          @(posedge clk);
+          if (rd_req_ready[0]) break;
+        end
+        rd_valid_q[0] <= 1'b0;
+        floors.push_back(move_floor);
+        issued++;
+      end
+    end
+    // beats and dones of client 0
+    begin
+      while (!finished || done < issued) begin
+        @(posedge clk);
+        if (rd_data_valid[0]) beats.push_back(rd_data[DW-1:0]);
+        if (rd_done_valid[0]) begin
+          int n = int'(rd_done_count[CW-1:0]);
+          int floor = (floors.size() > 0) ? floors.pop_front() : -1;
+          if (rd_done_error[0] !== 1'b0) fail("move order: read error");
+          if (beats.size() != 2 * n)
+            fail($sformatf("move order: %0d beats for %0d entries", beats.size(), n));
+          if (floor > 0 && n > 0) after_move++;
+          for (int e = 0; e < n && 2 * e < beats.size(); e++) begin
+            if (!seq_of.exists(beats[2*e])) begin
+              fail("move order: entry never written");
+            end else if (seq_of[beats[2*e]] < floor) begin
+              fail($sformatf("move order: entry %0d read after a move at entry %0d",
+                             seq_of[beats[2*e]], floor));
+            end
+          end
+          beats.delete();
+          done++;
+        end
+      end
+    end
+    read_traffic(1, 40);
+  join
+  u_mem.r_latency_min = 0;
+  u_mem.r_latency_max = 0;
+  $display("move order: %0d moves (longest wait %0d cycles), %0d reads, %0d after a move",
+           moves, longest, issued, after_move);
+  if (moves < 30 || after_move < 30) fail("move order: too few moves or reads after a move");
+endtask

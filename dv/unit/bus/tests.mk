@@ -115,3 +115,15 @@ bus_reset_aiding_FILES := dv/unit/bus/files.f
 bus_reset_aiding_TOP := tb_bus
 bus_reset_aiding_ARGS := +test=reset_aiding
 bus_reset_aiding_SEED := 19
+
+TESTS += bus_move_order
+bus_move_order_FILES := dv/unit/bus/files.f
+bus_move_order_TOP := tb_bus
+bus_move_order_ARGS := +test=move_order
+bus_move_order_SEED := 20
+
+TESTS += bus_move_order_l1l5
+bus_move_order_l1l5_FILES := dv/unit/bus/files.f
+bus_move_order_l1l5_TOP := tb_bus_l1l5
+bus_move_order_l1l5_ARGS := +test=move_order
+bus_move_order_l1l5_SEED := 21
