@@ -680,7 +680,10 @@ Bus records, ring move and deep reads
 of its own. The memory answers with random gaps on every channel, and for the
 deep reads with a random latency of up to 400 cycles per burst. The bound
 checker follows up to four requests per read client and matches each done to
-the beats of its request.
+the beats of its request. It also asserts that a ring move is never taken from
+the pick of a lookup of the prediction client to its ready pulse, that at most
+one such lookup is picked while a move waits, and that a move is taken within
+33 cycles of its request once the table sweep is over.
 
 .. list-table::
    :header-rows: 1
@@ -718,6 +721,14 @@ the beats of its request.
      - A core reset with deep reads, a record and moves in flight; the first
        move after the release waits for the table sweep, ring 132 is
        disabled and cleared, and deep reads work again.
+   * - ``bus_move_order``, ``bus_move_order_l1l5``
+     - The prediction client keeps up to four reads of one prediction ring in
+       flight at a latency of 20 to 300 cycles while the ring is refilled and
+       moved 150 times at random, and another client reads its own rings. A
+       read whose ready comes after a move's ready may hold only entries
+       written after that move. The run fails with fewer than 30 moves or 30
+       reads after a move. Without the bus's rule the check fails within one
+       run.
 
 Aiding word and record path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -840,7 +851,14 @@ compared, and ``flush_done`` is checked in every cycle.
    * - ``pred_flush_in_flight``, ``pred_flush_in_flight_l1l5``
      - A flush while a refill waits 300 cycles for its answer (the entries are
        lost and ``HEAD`` stays where the move put it), and a flush while a
-       request waits for ready (no move until it is taken).
+       request waits for ready. The move is taken while the request waits, and
+       the request, taken after it, reads the segment written after the
+       answer.
+   * - ``pred_flush_wait``, ``pred_flush_wait_l1l5``
+     - Four rounds on three channels of each band of a flush while a refill
+       waits 100 to 500 cycles for ready, with 0 to 3 segments kept. The flush
+       is answered within 40 cycles, software then writes 1 to 6 segments, and
+       every one of them reaches the queue behind the kept ones, in order.
    * - ``pred_flush_break``, ``pred_flush_break_l1l5``
      - A time break in the cycle of the flush, while the move waits for the
        bus and while a request waits for ready: ``flush_done`` in the next
@@ -895,11 +913,14 @@ bus spends per request beyond the latency.
 The bound checker asserts that at most four requests are in flight, each for a
 ring with no other request in flight, that the beats and the done of each
 request match its count, that ``skip_req_valid`` is raised only for the
-pending flush and never while a request of its ring waits for ready, that no
+pending flush and in the cycle after it, that no
 new request of the flushed ring starts before the move, that the move is held
-until taken unless a time break ends the flush, and that every flush
-gets exactly one ``flush_done``, in the cycle after its move is taken or after
-the time break.
+until taken unless a time break ends the flush, that it is taken at most 34
+cycles after ``flush_valid`` and never in the cycle of a ``rd_req_ready``, and
+that every flush gets exactly one ``flush_done``, in the cycle after its move
+is taken or after the time break. The reader model of ``tb_pred`` keeps the
+bus's rule: no move from a pick to its ready pulse, the ring read in the ready
+cycle, and a request taken after the move reads from the moved ``HEAD``.
 
 Tracking loops and aiding
 ~~~~~~~~~~~~~~~~~~~~~~~~~
