@@ -135,17 +135,20 @@ segments. In the cycle after acceptance cpg_pred:
   command's block or later, ``((s >> 10) - b) mod 2^32 < 2^31`` for the switch
   tracking index ``s``. Queued segments that switch earlier stay and are
   applied as usual;
-* drops the target's requests in flight, their entries lost, as when the target
-  is disabled;
-* asks the bus to move the ``HEAD`` of the target's prediction ring to its
-  ``TAIL``, after every request of the target that was waiting has been taken.
+* drops the target's requests that the bus has already taken, their entries
+  lost, as when the target is disabled;
+* asks the bus at once to move the ``HEAD`` of the target's prediction ring to
+  its ``TAIL``.
 
-The command's register write is answered once the bus has taken the move, so
-the move sees the ``TAIL`` of the moment of the command and every entry that
-software writes after the answer is fetched. The segment in force goes on until
-software's next segment, which must switch at or after the command's block. A
-request of the target that the bus had already taken delivers its entries (the
-unit drops them) and leaves ``HEAD`` where the move put it.
+A request of the target that is still waiting for the bus is dropped if the bus
+takes it before the move, and kept if the bus takes it after the move, because
+it then reads only entries written after the move. A request taken before the
+move delivers its entries (the unit drops them) and leaves ``HEAD`` where the
+move put it. The bus takes the move within 33 cycles, and the command's register
+write is answered in the cycle after, so the move sees the ``TAIL`` of the
+moment of the command and every entry that software writes after the answer is
+fetched. The segment in force goes on until software's next segment, which must
+switch at or after the command's block.
 
 Discriminator records
 ---------------------
