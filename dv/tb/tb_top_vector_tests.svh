@@ -10,6 +10,9 @@ localparam DISC_RING_SIZE = 512;
 localparam DISC_WORDS = 32;
 localparam [39:0] PRED_RING_BASE = 40'h02_0000_0000;
 localparam PRED_RING_SIZE = 16;
+// both slots' map rings, as the acquisition tests place them
+localparam [39:0] MAPS_BASE = 40'h01_6000_0000;
+localparam [39:0] MAPS_END = 40'h01_6200_0000;
 localparam [31:0] IRQ_SEG_LATE_BIT = 32'h1 << `CPG_IRQ_SEG_LATE;
 
 // Budget of one fetch: two L5 blocks less a lane turn, in core cycles
@@ -53,9 +56,12 @@ always @(posedge clk) begin
   end
 end
 
-// Record writes: the core cycle of the write response of every ring 132 entry
-longint        disc_done      [DISC_RING_SIZE];
-logic   [39:0] write_addresses[             $];
+// Record writes: the core cycle of the write response of every ring 132
+// entry, and the first and last write response of the acquisition maps
+longint        map_first_done = -1;
+longint        map_last_done = -1;
+longint        disc_done           [DISC_RING_SIZE];
+logic   [39:0] write_addresses     [             $];
 
 always @(posedge clk) begin
   logic [39:0] address;
@@ -66,6 +72,10 @@ always @(posedge clk) begin
       address = write_addresses.pop_front();
       if (address >= DISC_RING_BASE && address < DISC_RING_BASE + 40'(128 * DISC_RING_SIZE))
         disc_done[(address-DISC_RING_BASE)/128] = core_cycles;
+      if (address >= MAPS_BASE && address < MAPS_END) begin
+        if (map_first_done < 0) map_first_done = core_cycles;
+        map_last_done = core_cycles;
+      end
     end
   end
 end
@@ -157,7 +167,8 @@ task automatic check_disc_record(input integer entry);
       fail($sformatf("channel %0d record at block %0d written before its block", channel, block));
     if (latency > disc_latency_worst) begin
       disc_latency_worst = latency;
-      disc_latency_where = $sformatf("channel %0d, block %0d", channel, block);
+      disc_latency_where = $sformatf("channel %0d, block %0d, written at core cycle %0d", channel,
+                                     block, disc_done[entry]);
     end
     disc_latency_sum += latency;
     disc_latency_count++;
@@ -447,6 +458,7 @@ task automatic test_record_load;
   if (tail != 1) fail($sformatf("map ring TAIL %0d after the search", tail));
   u_axil.read(REG_MEAS_DROPPED, dropped);
   if (dropped != 0) fail($sformatf("%0d measurement records dropped", dropped));
+  $display("%t map written from core cycle %0d to %0d", $realtime, map_first_done, map_last_done);
   finish();
 endtask
 
