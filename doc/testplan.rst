@@ -376,136 +376,6 @@ the search cases. Writing a search case fails when its fixed-point statistic
 is more than 1.0 dB from the floating-point detector, so a change to the model
 that breaks the NCO rules or the acquisition target fails CI.
 
-Aiding limits and the closed vector loop
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Three top-level tests run the aiding features of the interface specification
-(Vector-tracking aiding) from the ports, in both builds. Their scenarios,
-START scripts, segments and checks come from the model commands ``vector``,
-``vector-start``, ``vector-segments``, ``vector-search`` and ``vector-check``.
-The testbench reads the discriminator records from ring 132 itself.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 42 40
-
-   * - Test
-     - What it does
-     - Checks
-   * - ``top_fetch_all``
-     - Every channel of the build tracks at 40 dB-Hz with an empty prediction
-       ring and the memory at 512 cycles. The testbench times the steps of
-       the tightest band's ``BLOCK`` register (L5 in the L1/L5 build) and
-       reads it about 60 cycles before a step. It then gives every channel one
-       segment, 3 Hz off the truth, in entry 0 of its ring, switching at the
-       first sample three blocks of its band after the value read, and writes
-       every ``TAIL`` at once.
-     - No SEG_LATE interrupt. Every measurement record bit for bit with the
-       model, which applies each segment on its switch sample, so a switch
-       one sample off shows in the carrier phase of the next record. Every
-       queue holds one entry (``LEVEL``) before the first switch. The fetch
-       time of every target, from its ``TAIL`` write to the last beat of the
-       burst that reads the entry (probed on the AXI ports), and from the
-       ``BLOCK`` read, which must be within 16,900 cycles.
-   * - ``top_record_load``
-     - Every channel tracks at 45 dB-Hz with ``AIDING`` = 0x8 (RECORD) from
-       its START, 1-ms integrations and 1-ms measurement epochs. 1 ms after
-       the START an 8 ms L1 search on slot 0 writes its 128 KB map to
-       ring 130. The run covers 12 ms of records.
-     - ``RECORDS_LOST`` 0, ``LOST`` 0 in every record, the aiding word 0x8,
-       ``INT_LEN`` 1, every channel's records in order with ``PERIOD`` one up
-       each time and one per millisecond after the first two, ``RECORDS`` equal to the
-       records read, the search result and map in their rings, no
-       measurement record dropped. Reports the worst and mean record latency.
-   * - ``top_vector_loop``
-     - Four L1 channels (and two L5 channels in the L1/L5 build) at 45 dB-Hz
-       start with ``AIDING`` = 0xD (RECORD, CARRIER 2, CODE 1) from the truth,
-       their code 0.1 chip ahead or behind and their frequency off by a
-       receiver clock error of 5 Hz at L1. The testbench plays flight
-       software from the records alone and writes a segment for every record,
-       switching three blocks after ``BLOCK``, with ``F_p`` from its estimate
-       less the record's ``FREQ_O``. The memory is at 512 cycles. The run
-       covers 78 ms.
-     - Over the second half of the run, at every measurement epoch, code
-       phase within 0.05 chip and Doppler within 2 Hz of the truth on every
-       vector channel. No SEG_LATE flag or interrupt, and the record checks
-       of ``top_record_load``.
-
-The fetch rule holds at the testbench memory's worst read latency, which we
-set at 512 core cycles (1.4 µs at 360 MHz). That is a latency a DDR read can
-show through an SoC interconnect under heavy load, and it is well above the
-few hundred nanoseconds of an idle one. ``+mem_read_latency=N`` holds the
-first beat of every read burst at least ``N`` cycles after its AR handshake.
-It is 0 unless a test sets it, so every other test sees the memory as before.
-
-The record latency is measured from outside. For every record the testbench
-takes the core cycle at which the last band sample of the record's block
-``BLOCK`` left the band port, and the core cycle of the write response of the
-record's entry, which is when ``TAIL`` moves. The difference contains the
-lane's turn and the loop's work as well, so it is an upper bound on the time
-from the correction write to ``TAIL``.
-
-The software of ``top_vector_loop`` keeps one receiver clock frequency for all
-its channels, and per channel a frequency term and a code rate. For the first
-20 ms it only fits a line to each channel's Costas phase (the arctangent of the
-prompt sums) and then takes the mean slope, in L1 cycles, as the clock term.
-From there a PLL closes through the segments: a common part on the mean phase
-drives the clock term and each channel's own part drives its frequency term,
-both second-order loops of 3 Hz on the phase less the fitted phase at the end
-of the fit. A PLL alone would also pull the 5 Hz in, but its overshoot at a
-bandwidth that keeps the jitter well under 2 Hz lasts tens of milliseconds.
-The code loop starts as a running mean of the code error that ``DISC_CODE``
-shows, taking out ``1/(n + 2)`` of it at the channel's record ``n``, and
-settles at a fiftieth. The test narrows the L5 early-late spacing from one
-chip to half a chip (``SPACING`` 1 and 5), because the variance of the code
-error grows with the spacing. Its band samples come from the integrating
-front end of the model (``Satellite.windowed_baseband``), because the code is
-judged against the truth.
-
-The figures below were measured with ``make test TESTS_ONLY="top_fetch_all_*
-top_record_load_* top_vector_loop_*" JOBS=2`` on the integrated design. The
-record latency is the upper bound defined above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Figure
-     - L1 build
-     - L1/L5 build
-   * - ``top_fetch_all``
-     - worst fetch from the ``TAIL`` write, core cycles
-     - 3,028
-     - 4,928
-   * - ``top_fetch_all``
-     - worst fetch from the ``BLOCK`` read (budget 16,900), core cycles
-     - 3,290
-     - 5,303
-   * - ``top_record_load``
-     - records read, none lost
-     - 264
-     - 397
-   * - ``top_record_load``
-     - worst and mean record latency, core cycles
-     - 29,706 and 7,264
-     - 29,711 and 5,998
-   * - ``top_vector_loop``
-     - worst code error over the second half, chip
-     - 0.020
-     - 0.019
-   * - ``top_vector_loop``
-     - worst Doppler error over the second half, Hz
-     - 0.48
-     - 0.62
-   * - ``top_vector_loop``
-     - clock correction at the end, for a start error of 5 Hz at L1, Hz
-     - -5.047
-     - -4.887
-   * - ``top_vector_loop``
-     - worst record latency, core cycles
-     - 21,319
-     - 21,325
-
 Lane cases
 ~~~~~~~~~~
 
@@ -1299,6 +1169,136 @@ a wrong stream and the LOST indication with ``CL_THRESH``, because a channel at
 the C/N0 of the finding trips both detectors by chance only over seconds of
 signal. The aiding tests are not in the coverage list. Each runs 4 to 10 ms of
 signal, several minutes of coverage simulation per millisecond.
+
+Fetch deadline, record load and the closed vector loop
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Three more top-level tests take the aiding features to their limits, in both
+builds. Their scenarios, START scripts, segments and checks come from the
+model commands ``vector``, ``vector-start``, ``vector-segments``,
+``vector-search`` and ``vector-check``. They read ring 132 with a collection
+task of their own, which also checks and times every record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - What it does
+     - Checks
+   * - ``top_fetch_all``
+     - Every channel of the build tracks at 40 dB-Hz with an empty prediction
+       ring and the memory at 512 cycles. The testbench times the steps of
+       the tightest band's ``BLOCK`` register (L5 in the L1/L5 build) and
+       reads it about 60 cycles before a step. It then gives every channel one
+       segment, 3 Hz off the truth, in entry 0 of its ring, switching at the
+       first sample three blocks of its band after the value read, and writes
+       every ``TAIL`` at once.
+     - No SEG_LATE interrupt. Every measurement record bit for bit with the
+       model, which applies each segment on its switch sample, so a switch
+       one sample off shows in the carrier phase of the next record. Every
+       queue holds one entry (``LEVEL``) before the first switch. The fetch
+       time of every target, from its ``TAIL`` write to the last beat of the
+       burst that reads the entry (probed on the AXI ports), and from the
+       ``BLOCK`` read, which must be within 16,900 cycles.
+   * - ``top_record_load``
+     - Every channel tracks at 45 dB-Hz with ``AIDING`` = 0x8 (RECORD) from
+       its START, 1-ms integrations and 1-ms measurement epochs. 1 ms after
+       the START an 8 ms L1 search on slot 0 writes its 128 KB map to
+       ring 130. The run covers 12 ms of records.
+     - ``RECORDS_LOST`` 0, ``LOST`` 0 in every record, the aiding word 0x8,
+       ``INT_LEN`` 1, every channel's records in order with ``PERIOD`` one up
+       each time and one per millisecond after the first two, ``RECORDS`` equal to the
+       records read, the search result and map in their rings, no
+       measurement record dropped. Reports the worst and mean record latency.
+   * - ``top_vector_loop``
+     - Four L1 channels (and two L5 channels in the L1/L5 build) at 45 dB-Hz
+       start with ``AIDING`` = 0xD (RECORD, CARRIER 2, CODE 1) from the truth,
+       their code 0.1 chip ahead or behind and their frequency off by a
+       receiver clock error of 5 Hz at L1. The testbench plays flight
+       software from the records alone and writes a segment for every record,
+       switching three blocks after ``BLOCK``, with ``F_p`` from its estimate
+       less the record's ``FREQ_O``. The memory is at 512 cycles. The run
+       covers 78 ms.
+     - Over the second half of the run, at every measurement epoch, code
+       phase within 0.05 chip and Doppler within 2 Hz of the truth on every
+       vector channel. No SEG_LATE flag or interrupt, and the record checks
+       of ``top_record_load``.
+
+The fetch rule holds at the testbench memory's worst read latency, which we
+set at 512 core cycles (1.4 µs at 360 MHz). That is a latency a DDR read can
+show through an SoC interconnect under heavy load, and it is well above the
+few hundred nanoseconds of an idle one. ``+mem_read_latency=N`` holds the
+first beat of every read burst at least ``N`` cycles after its AR handshake.
+It is 0 unless a test sets it, so every other test sees the memory as before.
+
+The record latency is measured from outside. For every record the testbench
+takes the core cycle at which the last band sample of the record's block
+``BLOCK`` left the band port, and the core cycle of the write response of the
+record's entry, which is when ``TAIL`` moves. The difference contains the
+lane's turn and the loop's work as well, so it is an upper bound on the time
+from the correction write to ``TAIL``.
+
+The software of ``top_vector_loop`` keeps one receiver clock frequency for all
+its channels, and per channel a frequency term and a code rate. For the first
+20 ms it only fits a line to each channel's Costas phase (the arctangent of the
+prompt sums) and then takes the mean slope, in L1 cycles, as the clock term.
+From there a PLL closes through the segments: a common part on the mean phase
+drives the clock term and each channel's own part drives its frequency term,
+both second-order loops of 3 Hz on the phase less the fitted phase at the end
+of the fit. A PLL alone would also pull the 5 Hz in, but its overshoot at a
+bandwidth that keeps the jitter well under 2 Hz lasts tens of milliseconds.
+The code loop starts as a running mean of the code error that ``DISC_CODE``
+shows, taking out ``1/(n + 2)`` of it at the channel's record ``n``, and
+settles at a fiftieth. The test narrows the L5 early-late spacing from one
+chip to half a chip (``SPACING`` 1 and 5), because the variance of the code
+error grows with the spacing. Its band samples come from the integrating
+front end of the model (``Satellite.windowed_baseband``), because the code is
+judged against the truth.
+
+The figures below were measured with ``make test TESTS_ONLY="top_fetch_all_*
+top_record_load_* top_vector_loop_*" JOBS=2`` on the integrated design. The
+record latency is the upper bound defined above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - L1 build
+     - L1/L5 build
+   * - ``top_fetch_all``
+     - worst fetch from the ``TAIL`` write, core cycles
+     - 3,028
+     - 4,928
+   * - ``top_fetch_all``
+     - worst fetch from the ``BLOCK`` read (budget 16,900), core cycles
+     - 3,290
+     - 5,303
+   * - ``top_record_load``
+     - records read, none lost
+     - 264
+     - 397
+   * - ``top_record_load``
+     - worst and mean record latency, core cycles
+     - 29,706 and 7,264
+     - 29,711 and 5,998
+   * - ``top_vector_loop``
+     - worst code error over the second half, chip
+     - 0.020
+     - 0.019
+   * - ``top_vector_loop``
+     - worst Doppler error over the second half, Hz
+     - 0.48
+     - 0.62
+   * - ``top_vector_loop``
+     - clock correction at the end, for a start error of 5 Hz at L1, Hz
+     - -5.047
+     - -4.887
+   * - ``top_vector_loop``
+     - worst record latency, core cycles
+     - 21,319
+     - 21,325
 
 Simulation rate
 ---------------
