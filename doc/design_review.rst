@@ -306,7 +306,7 @@ feature.
      - AIDING may carry FLUSH. Queued segments switching at or after its block
        are removed and the ring's HEAD moves to its TAIL before the command is
        answered. The segment in force goes on until software's next one.
-     - PENDING_V1
+     - ``top_aiding_switch_*`` (AIDING with and without FLUSH while four orbital segments are queued, records, gating and measurement records equal to the model in both builds), ``pred_flush*``, ``pred_aiding_flush*``, ``pred_flush_wait*`` (a move taken within 35 cycles while a request waits), ``bus_ring_move*``, ``bus_move_order*`` and ``chan_aiding_flush*``.
    * - Software reads BLOCK showing ``k`` while the L5 lane is near the end of
        block ``k + 1`` and writes a segment for ``k + 2`` to an empty ring. The
        target rests up to 1,024 cycles, then 37 other targets are served one
@@ -317,7 +317,7 @@ feature.
        lead. A TAIL write wakes its target at once, and cpg_pred keeps up to four
        requests in flight, so every target is served within two blocks less a
        turn (16,900 cycles on L5).
-     - PENDING_V2
+     - ``top_fetch_all_*`` (every target given a segment at once, three blocks after ``BLOCK``, memory at 512 cycles of read latency, every segment applied on its sample, worst fetch 3,290 cycles in the L1 build and 5,303 in the L1/L5 build from the ``BLOCK`` read), ``pred_fetch_time*``, ``pred_tail_wake*`` and ``bus_tail_wake*``.
    * - The PLL has learned a 0.5 Hz/s miss into ``R_o``. With the carrier
        external ``dR`` is 0, so ``R_o`` is frozen but ``F_o`` keeps growing by
        0.5 Hz each second. Software that takes ``F_o`` as constant is a quarter
@@ -326,7 +326,7 @@ feature.
      - Records carry ``F_o``, ``R_o`` and ``G_dll`` at the integration's last
        code epoch, carried from the lane in the dump, so any record gives the
        whole offset part.
-     - PENDING_V3
+     - ``top_aiding_switch_*`` (a take-over with a non-zero ``R_o``, offset fields equal to the model), ``loop_records*`` (carrier taken over halfway, ``R_o`` held and ``F_o`` moving in the records), ``corr_offset``, ``corr_l5_offset`` and ``corr_model_offset_epoch_corrections*``. ``top_vector_loop_*`` steers from the records' offset part.
    * - A channel held externally at 14 dB-Hz with 20-ms wiped integrations
        trips the wipe-mismatch detector by chance (13% per 2.56-s window at
        reset values) and falls back to Costas, losing the wipe on exactly the
@@ -334,7 +334,7 @@ feature.
      - major
      - While CARRIER or CODE is not 0 the detector flags and counts but never
        falls back, and LOST is reported but not acted on.
-     - PENDING_V4
+     - ``top_aiding_weak_*`` (an externally held channel through mismatch detections and a LOST indication, no fallback and no state change, a scalar channel beside it going to LOST), ``loop_aided_mismatch*``, ``loop_aided_lost*`` and ``chan_aiding_lost*``. The top-level test forces the detections at 40 dB-Hz with an unrelated assistance stream instead of running at 14 dB-Hz.
    * - A channel in vector mode is restarted by START with a scalar staged word
        and then given AIDING for a later block. The START's word waits as
        pending and the AIDING replaces it, so the new run pulls in with its
@@ -342,4 +342,4 @@ feature.
      - major
      - START and HANDOVER set the word in force at once and clear any pending
        word. Only AIDING makes a pending word.
-     - PENDING_V5
+     - ``top_aiding_restart_*`` (a START after a vector run with an AIDING pending behind it, gating of every integration equal to the model), ``top_aiding_handover_l1``, ``loop_aiding_pending*``, ``aiding_directed*`` and ``chan_aiding_handover*``.
