@@ -37,7 +37,7 @@
 #define CPG_RING_ERROR(n)   (0x020u + 4u * (n))  /* n = 0 to 4, ring r in bit r % 32 of word r / 32 */
 
 #define CPG_ID_VALUE        0x43504701u
-#define CPG_VERSION_VALUE   0x00010000u
+#define CPG_VERSION_VALUE   0x00010001u
 
 /* CONFIG fields */
 #define CPG_CONFIG_CHANNELS_SHIFT  0

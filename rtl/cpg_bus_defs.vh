@@ -18,7 +18,7 @@
 `define CPG_GLB_OFFSET_W 6
 
 `define CPG_BUS_ID_VALUE 32'h43504701
-`define CPG_BUS_VERSION_VALUE 32'h00010000
+`define CPG_BUS_VERSION_VALUE 32'h00010001
 
 // ring table registers (word offsets within a ring's 32 bytes)
 `define CPG_RREG_W 3

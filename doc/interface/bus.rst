@@ -112,7 +112,7 @@ Global registers
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00010000`` (major in bits 31:16, minor in bits 15:0)
+     - ``0x00010001`` (major in bits 31:16, minor in bits 15:0)
    * - ``0x008``
      - ``CONFIG``
      - RO

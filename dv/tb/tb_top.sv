@@ -408,7 +408,7 @@ module tb_top;
 
     // identification
     u_axil.read_check(REG_ID, 32'h4350_4701);
-    u_axil.read_check(REG_VERSION, 32'h0001_0000);
+    u_axil.read_check(REG_VERSION, 32'h0001_0001);
     u_axil.read_check(REG_CONFIG, CONFIG_VALUE);
     u_axil.write(REG_ID, 32'h0, SLVERR);
     u_axil.read_check(REG_ID, 32'h4350_4701);

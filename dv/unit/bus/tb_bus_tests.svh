@@ -80,7 +80,7 @@ task automatic test_global();
   logic [15:0] unmapped[4];
   config_value = {7'd0, 1'(L5_EN), 4'd2, 4'(L5_EN ? 4 : 2), 8'(NT), 8'(NUM_CH)};
   expect_read(GLB_ID, 32'h4350_4701, OKAY);
-  expect_read(GLB_VERSION, 32'h0001_0000, OKAY);
+  expect_read(GLB_VERSION, 32'h0001_0001, OKAY);
   expect_read(GLB_CONFIG, config_value, OKAY);
   expect_read(16'h0003, 32'h4350_4701, OKAY);
   expect_read(GLB_SCRATCH, 0, OKAY);
