@@ -254,12 +254,8 @@ def staging_words(state):
             state.chip, state.frac, state.frac >> 32, state.sec_index, state.pn]
 
 
-def start_commands(script, spec, scenario, start_block, words=None, configs=None):
-    """Time set, then per channel its rings, loop settings, staging words and START.
-
-    words gives the staged aiding word of a channel and configs its loop
-    settings where they differ from loop_config().
-    """
+def time_set_commands(script, start_block):
+    """Receiver time set at the count of start_block, checked as applied."""
     change = time_set_count(start_block)
     script.comment(f"time set at count {change}")
     script.write(0x0140, change)
@@ -270,6 +266,26 @@ def start_commands(script, spec, scenario, start_block, words=None, configs=None
     script.write(0x0154, TIME_SET["rate"])
     script.write(0x0158, 1)
     script.check(0x0104, 0x4, 0xC)
+
+
+def loop_commands(script, loop_base, config, assist_en):
+    """A channel's loop settings, from CTRL to the coefficient shifts."""
+    script.write(loop_base + 0x00, config.int_len | (config.sym_len << 8) | (int(assist_en) << 16))
+    script.write(loop_base + 0x04, config.assist_start)
+    script.write(loop_base + 0x08, config.cn0_offset)
+    for offset, name in zip(range(0x10, 0x2C, 4), ("pp", "pi", "pr", "ff", "fr", "dp", "di")):
+        script.write(loop_base + offset, getattr(config, "k_" + name))
+    script.write(loop_base + 0x2C, config.s_pp | (config.s_pi << 8) | (config.s_pr << 16))
+    script.write(loop_base + 0x30, config.s_ff | (config.s_fr << 8) | (config.s_dp << 16) | (config.s_di << 24))
+
+
+def start_commands(script, spec, scenario, start_block, words=None, configs=None):
+    """Time set, then per channel its rings, loop settings, staging words and START.
+
+    words gives the staged aiding word of a channel and configs its loop
+    settings where they differ from loop_config().
+    """
+    time_set_commands(script, start_block)
     for index, item in enumerate(spec.satellites):
         channel = item.channel
         band = item.band
@@ -286,13 +302,7 @@ def start_commands(script, spec, scenario, start_block, words=None, configs=None
         if config.assist_en and item.assist:
             assistance_ring(script, scenario, index)
         script.comment(f"channel {channel}")
-        script.write(loop_base + 0x00, config.int_len | (config.sym_len << 8) | (int(config.assist_en) << 16))
-        script.write(loop_base + 0x04, config.assist_start)
-        script.write(loop_base + 0x08, config.cn0_offset)
-        for offset, name in zip(range(0x10, 0x2C, 4), ("pp", "pi", "pr", "ff", "fr", "dp", "di")):
-            script.write(loop_base + offset, getattr(config, "k_" + name))
-        script.write(loop_base + 0x2C, config.s_pp | (config.s_pi << 8) | (config.s_pr << 16))
-        script.write(loop_base + 0x30, config.s_ff | (config.s_fr << 8) | (config.s_dp << 16) | (config.s_di << 24))
+        loop_commands(script, loop_base, config, config.assist_en)
 
         base = 0x4000 + 128 * channel
         for number, word in enumerate(staging_words(state)):

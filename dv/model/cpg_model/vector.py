@@ -11,8 +11,8 @@ from .records import Expected, Entry, compare, read_records
 from .scenario import Scenario, ScenarioSpec, shift_code
 from .signal import TRACK_RATE, truth_state
 from .topacq import SEARCHES, load_code, slot_target, slot_words, target_words
-from .topcase import (CHANNELS, MODE_PLL, PRED_RING_BASE, SPACING, TIME_SET, Script, code_errors, header_check,
-                      loop_config, make_satellite, pn_seed, setup_script, time_set_count)
+from .topcase import (CHANNELS, MODE_PLL, PRED_RING_BASE, SPACING, Script, code_errors, header_check, loop_commands,
+                      loop_config, make_satellite, pn_seed, setup_script, staging_words, time_set_commands)
 from .topcorner import assist_symbols, loop_globals
 from .tracker import TrackedChannel
 
@@ -135,16 +135,7 @@ def start_vector(folder, start_block):
     kind = info["kind"]
     scenario = Scenario(spec)
     script = Script()
-    change = time_set_count(start_block)
-    script.comment(f"time set at count {change}")
-    script.write(0x0140, change)
-    script.write(0x0144, change >> 32)
-    script.write(0x0148, TIME_SET["seconds"])
-    script.write(0x014C, TIME_SET["frac"])
-    script.write(0x0150, TIME_SET["samples"])
-    script.write(0x0154, TIME_SET["rate"])
-    script.write(0x0158, 1)
-    script.check(0x0104, 0x4, 0xC)
+    time_set_commands(script, start_block)
     starts = []
     for index, item in enumerate(spec.satellites):
         channel = item.channel
@@ -157,19 +148,9 @@ def start_vector(folder, start_block):
             script.write(0x7000 + 32 * channel, near | (far << 8))
         loop_base = 0x6000 + 64 * channel
         config = loop_config(item.band, spec, item)
-        script.write(loop_base + 0x00, config.int_len | (config.sym_len << 8))
-        script.write(loop_base + 0x04, config.assist_start)
-        script.write(loop_base + 0x08, config.cn0_offset)
-        for offset, name in zip(range(0x10, 0x2C, 4), ("pp", "pi", "pr", "ff", "fr", "dp", "di")):
-            script.write(loop_base + offset, getattr(config, "k_" + name))
-        script.write(loop_base + 0x2C, config.s_pp | (config.s_pi << 8) | (config.s_pr << 16))
-        script.write(loop_base + 0x30, config.s_ff | (config.s_fr << 8) | (config.s_dp << 16) | (config.s_di << 24))
+        loop_commands(script, loop_base, config, False)
         base = 0x4000 + 128 * channel
-        words = [state.phase, state.phase >> 32, state.phase >> 64, state.freq_p, state.freq_p >> 32,
-                 state.freq_o, state.freq_o >> 32, state.rate_p, state.rate_p >> 32, state.rate_o,
-                 state.rate_o >> 32, state.jerk, state.code_seg, state.code_dll, state.period,
-                 state.chip, state.frac, state.frac >> 32, state.sec_index, state.pn]
-        for number, word in enumerate(words):
+        for number, word in enumerate(staging_words(state)):
             script.write(base + 0x10 + 4 * number, word)
         if kind != "fetch_all":
             script.write(base + 0x6C, VECTOR_WORD if kind == "vector_loop" else RECORD_ONLY)
