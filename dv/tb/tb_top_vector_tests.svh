@@ -7,6 +7,7 @@ localparam [15:0] REG_DISC_RECORDS_LOST = 16'h0448;
 localparam [15:0] REG_BLOCK_L5_VECTOR = 16'h0C44;
 localparam [39:0] DISC_RING_BASE = 40'h01_8000_0000;
 localparam DISC_RING_SIZE = 512;
+localparam DISC_INDEX_W = $clog2(DISC_RING_SIZE);
 localparam DISC_WORDS = 32;
 localparam [39:0] PRED_RING_BASE = 40'h02_0000_0000;
 localparam PRED_RING_SIZE = 16;
@@ -71,7 +72,7 @@ always @(posedge clk) begin
     if (m_axi_bvalid && m_axi_bready && write_addresses.size() > 0) begin
       address = write_addresses.pop_front();
       if (address >= DISC_RING_BASE && address < DISC_RING_BASE + 40'(128 * DISC_RING_SIZE))
-        disc_done[(address-DISC_RING_BASE)/128] = core_cycles;
+        disc_done[DISC_INDEX_W'((address - DISC_RING_BASE) / 128)] = core_cycles;
       if (address >= MAPS_BASE && address < MAPS_END) begin
         if (map_first_done < 0) map_first_done = core_cycles;
         map_last_done = core_cycles;
@@ -237,7 +238,7 @@ task automatic check_disc_totals(input longint first_count, input longint last_c
         $realtime,
         disc_latency_worst,
         disc_latency_where,
-        disc_latency_sum / disc_latency_count,
+        disc_latency_sum / longint'(disc_latency_count),
         disc_latency_count
     );
   else fail("no record latency measured");
@@ -277,7 +278,7 @@ endtask
 task automatic check_no_seg_late;
   logic [31:0] status;
   u_axil.read(REG_IRQ_STATUS, status);
-  if (status & IRQ_SEG_LATE_BIT) fail($sformatf("SEG_LATE raised, IRQ_STATUS %08h", status));
+  if ((status & IRQ_SEG_LATE_BIT) != 0) fail($sformatf("SEG_LATE raised, IRQ_STATUS %08h", status));
 endtask
 
 // ---------------------------------------------------------------------
@@ -306,7 +307,7 @@ task automatic read_block_late(output logic [31:0] block_l1, output logic [31:0]
   forever begin
     first   = value;
     stepped = core_cycles;
-    while (core_cycles < stepped + BLOCK_CYCLES - margin) @(posedge clk);
+    while (core_cycles < stepped + longint'(BLOCK_CYCLES) - longint'(margin)) @(posedge clk);
     u_axil.read(other, again);
     u_axil.read(tight, value);
     if (value == first) break;
@@ -704,7 +705,7 @@ task automatic steer_channel;
       longint'(freq_hz / track_rate(band) * 2.0 ** 64);
   freq_o = disc_pair(22);
   rate_o = disc_pair(24);
-  record_sample = disc_pair(4) / scale;
+  record_sample = disc_pair(4) / longint'(scale);
   freq_p = freq_total - freq_o - (switch_sample - record_sample) * (rate_o >>> 8);
 
   segment = {

@@ -1482,11 +1482,15 @@ module tb_pred #(
       quiet();
       repeat ($urandom_range(0, 1023)) @(posedge clk);
       reg_expect(LEVEL_TARGET, 32'(t), 0, 1);
-      // a retry tick may have started a request
+      // a retry tick may have started requests of the targets enabled before,
+      // and the reader takes no request behind an empty read whose done is
+      // still owed, so the target may wait its turn before it comes to rest
+      waited = 0;
       do begin
         quiet();
         reg_access(0, LEVEL, 0, data, error);
-      end while (data[8]);
+        waited++;
+      end while ((data[8] || !data[9]) && waited < 400);
       if (data[9] != 1) fail($sformatf("target %0d not resting: level 0x%0h", t, data));
 
       // half of them with a request of the target in flight, whose short
