@@ -111,10 +111,14 @@ def write(options):
         print("%d jobs from %s" % (len(rows), path))
 
     # A step of a make ci run loses the jobs it no longer has, while the times of a
-    # single step, perhaps of a few tests, are merged
+    # single step, perhaps of a few tests, are merged. A job that took no time did
+    # not run (its build failed), so it keeps the figures it had.
+    earlier = dict(table)
     table = {key: row for key, row in table.items() if key[0] not in whole}
     for row in measured:
-        table[(row["step"], row["job"])] = row
+        key = (row["step"], row["job"])
+        ran = float(row["wall"]) > 0.0 or float(row["cpu"]) > 0.0
+        table[key] = row if ran or key not in earlier else earlier[key]
     with open(options.table, "w") as output:
         output.write(HEADER)
         output.write("\t".join(COLUMNS) + "\n")
