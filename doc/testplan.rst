@@ -1541,6 +1541,21 @@ into the design. Each must be hit at least once in the run.
    * - ``pps_near_steer_step``
      - a PPS request within one sample of a steering step
      - ``time_pps``, ``time_pps_l1``
+   * - ``aiding_pending_applied``
+     - an integration at or after an AIDING's block takes the pending word
+     - ``aiding_directed``, ``aiding_random``, ``loop_aiding_block``,
+       ``loop_aiding_pending``, ``loop_records`` and others, both builds
+   * - ``record_fifo_drop``
+     - a discriminator record finds the record FIFO full and is dropped
+     - ``record_full``, ``record_bursts``, ``record_saturation``,
+       ``loop_record_loss``, both builds
+   * - ``aided_loss_held``
+     - a loss reported by an aided integration leaves the channel in its state
+     - ``chan_aiding_lost``, ``chan_aiding_race``, both builds
+   * - ``flush_waiting_dropped``
+     - a segment request that waited through a flush is taken before the ring
+       move and dropped
+     - ``pred_flush_pick``, ``pred_flush_pick_l1l5``, ``pred_aiding_traffic``
 
 The top-level tests after a semicolon are not in the coverage run, because
 they take far too long under Verilator, so ``make coverage`` does not count
