@@ -41,7 +41,8 @@ sit these models:
        reordering. ``rst_n`` clears its channels and keeps its contents. It
        checks every burst (size, INCR, length, 4 KB, cache, ID, strobes,
        WLAST), at most four bursts outstanding each way, stable payloads, and
-       no valid during reset.
+       no valid during reset. ``+mem_read_latency=N`` delays the first beat of
+       every read burst to ``N`` cycles after its AR handshake.
 
 ``clk`` runs at 360 MHz and ``fe_clk`` at 40.92 MHz with a random phase. A
 watchdog ends a run after ``+max_cycles`` core cycles (2,000,000 by default).
@@ -390,6 +391,23 @@ block start of the case's channel, after the block's correction and segment
 switch, and the prediction context the lane writes back for the next block.
 The model's README describes them and their files.
 
+Every dump is compared in full, so its offset part (``F_o``, ``R_o`` and
+``G_dll`` at the epoch sample) is checked bit for bit in every lane test. In
+``corr_model_offset_epoch_corrections`` and its L5 twin ``R_o`` is not 0 from
+the START, so ``F_o`` grows between epochs. A correction with ``dF``, ``dR`` and
+``dG`` is due at a block whose first sample is a code epoch, and on L1 a second
+one is due at the block after an epoch in the last 31 samples of a block, which
+the lane sends in that block's turn. The case writer's ``corr_offset`` and
+``corr_l5_offset`` run four channels of a lane with ``R_o`` not 0: a correction
+on an epoch at a block's first sample, epochs on a block's last sample and in
+its last 31 samples with a correction at the next block, and a START at a block
+whose first sample is an epoch of the old run, whose dump is dropped. The
+writer checks that each of these epochs is where it was placed. The bound
+checker of the lane datapath (``offset_closed_form``) asserts at every close
+that the offset part equals the closed form from the block start of the turn
+that reached the epoch, or that block start itself for an epoch on a block's
+first sample.
+
 Handover engine and NCO jump
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -403,6 +421,54 @@ Several multiplier operands are kept in two or more registers to spread their
 load, and the bound checkers assert that each copy holds the operand's value
 whenever its products are formed and that the phase and code sums have settled
 when the engine answers.
+
+Channel control
+~~~~~~~~~~~~~~~
+
+``tb_chan`` checks cpg_chan against a reference of its own built from the
+specification: states, mailbox entries read by four lanes, loop commands,
+results and counters. Each test runs on the L1 top and on the L1/L5 top, where
+it also uses L5 channels. A stub stands in for cpg_pred's side of the flush and
+answers ``flush_done`` after a set delay, at once in a time break, or never.
+For every command the testbench compares the ``loop_aid`` and ``flush`` pulses
+with the reference, their fields and cycles included: one pulse each, both in
+one cycle, and the answer in the cycle of the pulse, or in the cycle after
+``flush_done`` with FLUSH.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``chan_aiding``
+     - The ``AIDING`` register (reset 0, bits 3:0, SLVERR for ``CARRIER`` = 3),
+       the refusals in their order, a block exactly two ahead, one block late
+       and across 2^31, NEXT, the other band's block, each running state, the
+       staged word with START and none with STOP, and kinds 0 and 5 to 7.
+   * - ``chan_aiding_flush``
+     - FLUSH answered after a ``flush_done`` 1, 12 and 35 cycles late, never
+       answered (the write answered within 64 cycles, a second FLUSH refused
+       with BUSY until a late ``flush_done``), and cut short by a time break
+       with the command staying accepted.
+   * - ``chan_aiding_lost``
+     - LOST with AIDED set judged by the lock flags through every state, AIDED
+       alone, LOST alone, and an AIDING meeting a loss word at 16 distances
+       with both outcomes seen.
+   * - ``chan_aiding_handover``
+     - AIDING refused with BUSY during a handover, and the commit taking the
+       ``AIDING`` register as written during the handover.
+   * - ``chan_aiding_race``
+     - ``chan_race`` with AIDING commands, FLUSH and aided status words mixed
+       in.
+   * - ``chan_aiding_reset``
+     - Reset while a FLUSH waits, the ``AIDING`` register read as the first
+       access after it, then a FLUSH taken again.
+
+The bound checker asserts that an aiding change goes only to a running
+channel and never with a loop command, that at most one flush is outstanding,
+that ``flush_done`` comes only while one is, and that the write of a FLUSH is
+answered after its ``flush_done`` unless the 64-cycle limit is near.
 
 Front-end statistics
 ~~~~~~~~~~~~~~~~~~~~
@@ -476,6 +542,326 @@ cycle.
 
 The bound checker asserts that every lookup is for a channel of the build and
 is answered exactly three cycles later, and covers two lookups in a row.
+
+Bus records, ring move and deep reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_bus`` drives the bus's client ports directly and keeps the rings in a model
+of its own. The memory answers with random gaps on every channel, and for the
+deep reads with a random latency of up to 400 cycles per burst. The bound
+checker follows up to four requests per read client and matches each done to
+the beats of its request. It also asserts that a ring move is never taken from
+the pick of a lookup of the prediction client to its ready pulse, that at most
+one such lookup is picked while a move waits, and that a move is taken within
+33 cycles of its request once the table sweep is over.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``bus_disc``
+     - Ring 132: refusals (disabled, 0 or 9 beats, full), a record split at
+       4 KB, a write error in ``RING_ERROR4`` bit 4, the ``RECORD`` interrupt
+       bit. Then 40 records of client 2 beside a whole map of client 1, at full
+       speed and with backpressure: no record's first burst may come after more
+       than two map bursts. Both builds.
+   * - ``bus_three_writers``
+     - Random records of the three write clients at once, into rings 128 to
+       130 and 132, with write errors and a consumer freeing entries.
+   * - ``bus_ring_move``
+     - The move on an idle prediction ring, an assistance ring, a disabled and
+       a stopped ring; ids that name no input ring; a ring ``BUSY`` with a read
+       (entries delivered, ``HEAD`` left at the move), the same with a read
+       error; a move between the requests of one client in flight. Both builds.
+   * - ``bus_tail_wake``
+     - One pulse with its target per applied ``TAIL`` write of a prediction
+       ring, between the write's ``AW`` and ``B`` handshakes, none for refused
+       writes, other registers, other rings or a move. Both builds.
+   * - ``bus_read_depth``
+     - One client issues four to eight requests at a time to four rings, some
+       of them for a ring its own earlier request holds, and up to two more
+       for an empty, a disabled, a stopped or an invalid ring, while two other
+       clients read; every beat and done is checked in request order, no beat
+       of a later request may come before the done of a request that read
+       nothing, and the run fails unless four requests were in flight at once.
+       Both builds, and also under Verilator.
+   * - ``bus_reset_aiding``
+     - A core reset with deep reads, a record and moves in flight; the first
+       move after the release waits for the table sweep, ring 132 is
+       disabled and cleared, and deep reads work again.
+   * - ``bus_move_order``, ``bus_move_order_l1l5``
+     - The prediction client keeps up to four reads of one prediction ring in
+       flight at a latency of 20 to 300 cycles while the ring is refilled and
+       moved 150 times at random, and another client reads its own rings. A
+       read whose ready comes after a move's ready may hold only entries
+       written after that move. The run fails with fewer than 30 moves or 30
+       reads after a move. Without the bus's rule the check fails within one
+       run.
+
+Aiding word and record path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_loop_aiding`` drives ``cpg_loop_aiding`` alone and compares every use and
+every ``AIDING`` status read with a model of its own. The model takes the
+requests of one cycle in the order use, command, aid, time break, which is the
+order the unit defines for requests of the same channel that meet.
+
+``tb_loop_record`` drives ``cpg_loop_record`` with records of random content
+and a bus responder that answers each request after a random wait, refuses
+some, takes beats at a random rate and answers some records with an error.
+The model keeps the records held, the loss count of every channel and the
+two counters. Every beat of every written record is compared with the record
+as it must reach the ring (``LOST`` from the model, words 26 to 31 and the
+unused bits zero). A test ends with one record per channel through a bus that
+takes everything, so the counts still held show in ``LOST``, and the sum of
+``LOST`` over a channel's written records must then equal its lost records
+when its count never saturated. ``RECORDS``, ``RECORDS_LOST`` and the number
+of RECORD pulses are compared whenever the unit is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``aiding_directed``
+     - A pending word at distances 0, 2^31 - 1 and 2^31 from its block and
+       one block before it, with blocks near 0, 2^31 and 2^32, a second aid
+       replacing the first before it takes effect, START, STOP and a time
+       break clearing a pending word, kinds 0 and 3 changing nothing, and a
+       use meeting an aid and a START of its channel.
+   * - ``aiding_random``
+     - 60,000 cycles of commands, aids, uses and rare time breaks and
+       resets, mostly on three channels so that they meet, with blocks close
+       to the pending block and near the 2^31 edge, and channels past the
+       last one.
+   * - ``record_bursts``
+     - 300 bursts of up to 30 records with random gaps, with the bus's wait,
+       refusal, error and data rates changed for every burst. The run fails
+       without a FIFO drop, a refusal and an error.
+   * - ``record_full``
+     - Back-to-back records on four channels against a slow bus, at least 100
+       FIFO drops.
+   * - ``record_saturation``
+     - 70,000 back-to-back records of one channel against a bus that refuses
+       every record, then a record that must carry ``LOST`` = 65535, with
+       ``RECORDS_LOST`` counting every loss.
+   * - ``record_reset``
+     - 40 resets of one to three cycles while records are requested,
+       streamed or waiting for their done, each followed by a record in the
+       first cycle after the reset that must be written whole.
+
+Every test also runs with 36 channels under the same name with ``_l1l5``
+appended. ``aiding_random_verilator`` and ``record_bursts_verilator`` run
+``aiding_random`` and ``record_bursts`` on the second simulator.
+
+The bound checker of ``cpg_loop_aiding`` follows every channel from the ports
+and asserts that the first use at or after the pending block gets the pending
+word, that a use before it gets the word in force, that a use with nothing
+pending gets the word in force, and that the status read agrees. The checker
+of ``cpg_loop_record`` asserts that every record is pushed or dropped in the
+next cycle and dropped only with eight held, that the records in equal those
+written, lost and held, that the FIFO level follows pushes and releases, that
+one request is open at a time with the right ring and beat count, that an
+accepted record sends exactly eight beats before its done, and that RECORD
+pulses two cycles after each done without error. Cover points include a
+pending word applied at distance 2^31 - 1, an aid replacing a pending one,
+a FIFO drop, a refusal, an error and a push meeting a bus drop of any
+channel.
+
+Prediction queues
+~~~~~~~~~~~~~~~~~
+
+``tb_pred`` tests ``cpg_pred`` in both builds (``tb_pred`` for L1,
+``tb_pred_l1l5``) against a model of its own that keeps every prediction ring,
+every queue and the reader's requests in flight. The reader model takes a
+request after 0 to 3 cycles, fails the run on a fifth request in flight or a
+second one for the same ring, and answers each once its latency has passed.
+The beats come in request order with random gaps, often before the done of an
+earlier request, and each done comes 1 to 4 cycles after the request's last
+beat and after every earlier done (with ``+done_with_last_pct``, some come with
+the last beat). As in the bus reader, a request that reads nothing is done 1 to
+4 cycles after it is taken or after the earlier dones, whichever is later, and
+no further request is taken until that done has come. The latency is 1 to 20 cycles, or
+fixed with ``+read_latency``. The bus side of a flush is modelled too: the move empties the
+ring, a request taken before it leaves ``HEAD`` alone, and ``skip_req_ready``
+comes after a random wait. Every lookup answer, queue level and counter is
+compared, and ``flush_done`` is checked in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``pred_registers``
+     - Register map, SLVERR cases, ``LEVEL`` of a resting target and of one
+       with a request in flight.
+   * - ``pred_flush``, ``pred_flush_l1l5``
+     - A disabled target and a time break empty the queues, which refill from
+       the rings.
+   * - ``pred_traffic``, ``pred_traffic_l1l5``
+     - 40,000 cycles of lookups, pops (two clients on one target, a pop
+       meeting a commit) and ring posting, with four requests in flight.
+   * - ``pred_errors_toggles``, ``pred_errors_toggles_l1l5``
+     - The same with read errors, enable toggles and time breaks (also built
+       with Verilator).
+   * - ``pred_reset``, ``pred_reset_l1l5``
+     - A core reset in mid-traffic and a register read in the first cycle
+       after it (also built with Verilator).
+   * - ``pred_aiding_flush``, ``pred_aiding_flush_l1l5``
+     - Flushes of queues holding 0 to 4 segments, every split between kept
+       and removed, on three channels of each band. The last kept segment
+       switches one sample before the block on L1 and two on L5 (``START`` is
+       even), and the first removed one on the block's first sample, so
+       ``START >> 1`` against ``START`` is told apart. The ring is moved, and a segment written after the answer is
+       fetched.
+   * - ``pred_flush_in_flight``, ``pred_flush_in_flight_l1l5``
+     - A flush while a refill waits 300 cycles for its answer (the entries are
+       lost and ``HEAD`` stays where the move put it), and a flush while a
+       request waits for ready. The move is taken while the request waits, and
+       the request, taken after it, reads the segment written after the
+       answer.
+   * - ``pred_flush_wait``, ``pred_flush_wait_l1l5``
+     - Four rounds on three channels of each band of a flush while a refill
+       waits 100 to 500 cycles for ready, with 0 to 3 segments kept. The flush
+       is answered within 40 cycles, software then writes 1 to 6 segments, and
+       every one of them reaches the queue behind the kept ones, in order.
+   * - ``pred_flush_break``, ``pred_flush_break_l1l5``
+     - A time break in the cycle of the flush, while the move waits for the
+       bus and while a request waits for ready: ``flush_done`` in the next
+       cycle, no move, and the target fetches again.
+   * - ``pred_flush_pick``, ``pred_flush_pick_l1l5``
+     - A flush 0 to 15 cycles after a pop made a full queue a candidate
+       again, so that some flushes come just after the target was picked. No
+       request of the target may start before its ring move.
+   * - ``pred_tail_wake``, ``pred_tail_wake_l1l5``
+     - 16 resting targets, each written and woken at a random point of the
+       retry period, half of them with a request in flight that comes back
+       empty. Served within 60 cycles, or within 460 with the request in
+       flight at a 200-cycle latency.
+   * - ``pred_fetch_time``, ``pred_fetch_time_l1l5``,
+       ``pred_fetch_time_slow_l1l5``
+     - Every ring empty and every target resting, then one segment for each
+       target at once with its TAIL wake. The time until the last target's
+       segment joins its queue must stay within 16,900 cycles.
+   * - ``pred_reset_flush``, ``pred_reset_flush_l1l5``
+     - A core reset while the move waits for the bus: no ``flush_done``, the
+       first register read after the reset, then a flush that runs as usual.
+   * - ``pred_aiding_traffic``, ``pred_aiding_traffic_l1l5``
+     - Traffic with random flushes and TAIL wakes on 20% of the posted
+       segments, in L1 with a 40-cycle latency and 10% of the dones with the
+       last beat, in L1/L5 with read errors, enable toggles and time breaks.
+
+The fetch times were measured with ``make test TESTS_ONLY="pred_fetch_time*"``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Targets
+     - Read latency (cycles)
+     - Last target served (cycles)
+   * - ``pred_fetch_time``
+     - 26
+     - 256
+     - 1,883
+   * - ``pred_fetch_time_l1l5``
+     - 38
+     - 256
+     - 2,688
+   * - ``pred_fetch_time_slow_l1l5``
+     - 38
+     - 1,024
+     - 10,376
+
+The reader model adds no ring table accesses, so these times leave out what the
+bus spends per request beyond the latency.
+
+The bound checker asserts that at most four requests are in flight, each for a
+ring with no other request in flight, that the beats and the done of each
+request match its count, that ``skip_req_valid`` is raised only for the
+pending flush and in the cycle after it, that no
+new request of the flushed ring starts before the move, that the move is held
+until taken unless a time break ends the flush, that it is taken at most 34
+cycles after ``flush_valid`` and never in the cycle of a ``rd_req_ready``, and
+that every flush gets exactly one ``flush_done``, in the cycle after its move
+is taken or after the time break. The reader model of ``tb_pred`` keeps the
+bus's rule: no move from a pick to its ready pulse, the ring read in the ready
+cycle, and a request taken after the move reads from the moved ``HEAD``.
+
+Tracking loops and aiding
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_loop`` drives dumps, commands and AIDING commands into ``cpg_loop`` and
+checks every status word, correction and register against its own fixed-point
+model of the tracking-loop section. The model keeps each channel's aiding word
+in force and pending word, gates the filter inputs by mode and word, applies
+the mismatch rule and the ``AIDED`` bit, and forms every discriminator record.
+Each record is compared bit for bit as the integration stage forms it. A write
+responder on the bus side accepts, refuses or fails records at random, and the
+testbench mirrors the record FIFO and the loss counts, so every record that
+reaches the bus is compared with its ``LOST`` field. ``RECORDS``,
+``RECORDS_LOST``, the RECORD interrupts and every channel's ``AIDING`` register
+are checked at the end of each test. The random and reset tests run with random
+aiding words, AIDING commands and random bus refusals and errors. Each test
+below runs in both builds (``_l1l5`` suffix for the L1/L5 build).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``loop_gating``
+     - Every mode with every word (``CODE`` 0 and 1, ``CARRIER`` 0 to 2,
+       ``RECORD`` 0 and 1), with random coefficients. Corrections, status words
+       and records bit for bit, no record without ``RECORD``, and all eight
+       gate patterns seen in the records.
+   * - ``loop_aiding_block``
+     - AIDING commands that switch ``CODE`` to 1 and back, ``CARRIER`` to 1
+       and back and ``CARRIER`` to 2 and back, with dumps one block apart
+       across the wrap of the block count. The records of blocks ``b - 1``
+       and ``b`` show the old and the new word, and ``AIDING`` reads the
+       pending word before ``b`` and the word in force after it.
+   * - ``loop_aiding_pending``
+     - A pending word replaced before its block takes no effect, and the
+       replacing word takes effect at its own block. A START before the block
+       clears the pending word and puts its own word in force. STOP and a time
+       break clear both words.
+   * - ``loop_aided_mismatch``
+     - A wiped channel with ``CARRIER`` 2 and random prompt phases through
+       repeated mismatch detections: ``MISMATCHES``, interrupts and the sticky
+       ``MISMATCH`` bit, no fallback, status words wiped and ``AIDED``. After
+       ``MISMATCH`` is cleared and the word returns to 0 at a block, the next
+       detection enters the fallback.
+   * - ``loop_aided_lost``
+     - Code lock gained and lost with ``CODE`` 1, giving status words with
+       ``LOST`` and ``AIDED`` both set.
+   * - ``loop_records``
+     - A closed FLL-assisted PLL at 30 dB-Hz on the correlator model for 2 s,
+       with ``RECORD`` set in the START's word, and the carrier taken over
+       (``CARRIER`` 2) by an AIDING command after 1 s. The model's dumps carry
+       its offset part. 100 records, each bit for bit. After the take-over the
+       records show only the DLL on, ``DRATE`` 0, ``RATE_O`` held at the
+       non-zero value the PLL left and ``FREQ_O`` still moving.
+   * - ``loop_record_loss``
+     - The bus holds the FIFO full while 12 records are formed (4 dropped,
+       the next record has ``LOST`` = 4), then refuses half the records and
+       fails 30% of the rest. The ``LOST`` fields of the written records plus
+       the count still held add up to ``RECORDS_LOST``.
+
+The checkers of ``cpg_loop_aiding`` and ``cpg_loop_record`` are bound in
+these runs too. The loop's own bound checker asserts that the word is asked
+for exactly once per integration that passed the check, for a channel of the build, that a record
+leaves only with a status word of an active channel whose word has ``RECORD``
+set and always then, that a fallback comes only with a mismatch detection, and
+that record writes go one at a time to ring 132 with eight beats after an
+accept. It covers a record, a record dropped at the FIFO, a refused record and a
+mismatch detection without fallback. The loss counts saturate at 65535, which
+no unit test reaches.
 
 PPS_EN next to a kept second
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -677,6 +1063,266 @@ measured by ``bias_zero_doppler``.
 These figures were measured with ``make test TESTS=top_bias_zero_l1l5`` (the
 ``test-bias`` row run on its own, 8 min 19 s), with all 202 records bit for bit.
 ``top_bias_zero_l1`` was not run.
+
+Vector-tracking aiding
+~~~~~~~~~~~~~~~~~~~~~~
+
+The aiding tests start their channels from the truth with a staged aiding
+word, as the tracking tests do, and then work through a list of timed steps
+that the model writes together with the START script (model command
+``aiding-start``). The steps are AIDING, START and STOP commands, steering
+segments written behind a prediction ring's ``TAIL``, a write of a loop
+register, and register reads that the testbench logs for the model. Each step
+waits for an L1 block that the model has chosen so that no channel closes a
+dump from three blocks before to two blocks after it. The loop and the channel
+unit then see the step between two dumps of every channel, and the model knows
+which integrations come before it. A step reached a block late fails the run.
+The scenarios put the code epochs of all channels at the same point of the
+millisecond, in the middle of an L1 block, which leaves most blocks free for
+steps.
+
+While it waits, the testbench empties ring 132 (64 entries at
+``0x01_6000_0000``) and the measurement ring, and at the end it checks
+``RECORDS`` against the number of records it found. The model command
+``aiding-check`` runs the model through the same steps and compares:
+
+* every discriminator record of every channel, field by field and in order per
+  channel, with the unused bits and words 26 to 31 at 0;
+* ``COUNT`` of every record against the truth's code epoch, within one tracking
+  sample plus 0.05 chip;
+* every logged register under its mask;
+* the measurement records up to the STOP, in the tests that say so below;
+* the case the scenario is built for, in the model's own run, so that a
+  scenario that no longer shows it fails.
+
+The model keeps per channel the word in force and one pending word with its
+block, and applies the channel unit's state changes and its LOST rule to the
+loop. A flush removes from the channel's segments those that switch at or
+after the command's block and have not been applied.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 34 10
+
+   * - Test
+     - What it does
+     - Cover points
+     - Finding
+   * - ``top_aiding_records``
+     - L1 channels 0 and 2 (and L5 channel 24 in the L1/L5 build) start with
+       ``RECORD`` set, channel 1 without. Ring 132 has one entry more than
+       there are recording channels, and the testbench leaves it alone for
+       2.5 ms, so after the first millisecond every record is refused. Then
+       the next entry answers SLVERR, which stops the ring until the
+       testbench enables it again 1.5 ms later. Every channel is stopped
+       after about 9 ms.
+     - Records from the first integration of the run on, equal to the model,
+       none from channel 1; the lost records counted in ``RECORDS_LOST`` and
+       in the ``LOST`` field of each channel's next record, which reads 3
+       (refused 1, then an error on a record that carried 1, then refused
+       with 2); ``COUNT``
+       against the truth; a staged word with
+       ``CARRIER`` = 3 answers SLVERR and leaves the register at 0; AIDING
+       refused with NOT_RUNNING on an idle channel (``RESULT`` 0x1C8) and
+       with START_LATE for a past block (0x118), the word unchanged; the loop's
+       ``AIDING``, ``STATUS`` and the channel's ``STATUS`` after the START,
+       and ``AIDING`` 0 after the STOP; ``RECORDS``, ``RECORDS_LOST`` at 0 and
+       the RECORD interrupt; measurement records bit for bit.
+     -
+   * - ``top_aiding_switch``
+     - Every channel has four orbital segments queued at the take-over, one
+       switching two blocks before the AIDING's block and three after it.
+       Channel 0 goes to ``CODE`` 1 and ``CARRIER`` 2 with FLUSH and writes
+       two steering segments behind ``TAIL``, then goes back to scalar with
+       FLUSH, which removes its second steering segment. Channel 1 gets an
+       AIDING for a later block that a second AIDING (``CODE`` 1,
+       ``CARRIER`` 1) replaces, without FLUSH, so its orbital segments still
+       switch, and it returns through ``CODE`` 1 alone. L5 channel 24 goes to
+       ``CARRIER`` 2 with FLUSH, then to ``CODE`` 1, then back with FLUSH.
+       About 10 ms.
+     - The new word on the first integration whose last dump is in the block,
+       each way; the gating bits and the offset part of every record; ``R_o``
+       not 0 at the take-over (checked in the model run); ``RESULT`` 0x104,
+       ``LAST_BLOCK`` and the pending word in the loop's ``AIDING``; the
+       measurement records, which show the NCO with the kept and the removed
+       segments.
+     - V1, V3
+   * - ``top_aiding_restart``
+     - Every channel goes to ``CODE`` 1 and ``CARRIER`` 2, channel 0 by an
+       AIDING with NEXT (``CMD`` 0x14, block ``c + 2``). Then an AIDING
+       (``CODE`` 1, ``CARRIER`` 1) for a block 16 L1 blocks ahead is pending
+       when a START with a scalar staged word restarts the channel as run 2
+       before that block.
+     - ``LAST_BLOCK`` of the NEXT form two blocks after the block the
+       testbench waited for; the pending word cleared by the START (loop
+       ``AIDING``), run 2 with
+       word 0x8 in every integration, also past the pending block; the
+       records of run 1 up to the START; channel and loop ``STATUS`` and
+       ``LSTAT`` 0 after the START.
+     - V5
+   * - ``top_aiding_weak``
+     - Channel 0 (and 24) is held with ``CARRIER`` 2 and an assistance stream
+       unrelated to the data (one symbol a code period, pattern 0 1 1 0 0 1),
+       with ``MM_WINDOW`` 8 and ``MM_THRESH`` 0. Channel 1 tracks in scalar
+       mode. After about 4 ms ``CL_THRESH`` is raised to 0xFFFF, so code lock
+       drops after ``LOCK_OUT`` (3) integrations and every channel reports
+       LOST.
+     - Sticky ``MISMATCH``, ``MISMATCHES`` and the WIPE_MISMATCH interrupt
+       without wipe fallback (no ``COSTAS`` bit in any record); ``LOST`` in
+       ``LSTAT`` while the channel stays in TRACKING with reason COMMAND and
+       ``chan_enable`` set; scalar channel 1 goes to LOST with ``LOSSES`` 1
+       and its records stop.
+     - V4
+
+All nine runs (the eight above and ``top_aiding_handover_l1`` below) passed
+with ``make test TESTS_ONLY="top_aiding_*" JOBS=2``, each in 41 to 90 s on the
+last run. None of them covers a FIFO overflow, a time break during a flush or a
+flush with a fetch in flight.
+
+``top_aiding_handover_l1`` runs in the L1 build only, as the handover tests do,
+because its cost is in the search. It is ``top_handover_l1`` with ring 132 open
+and ``AIDING`` = 0xA (``RECORD``, ``CARRIER`` 1) staged before the HANDOVER.
+The engine's answer must take that word, so the handed-over channel pulls in
+with the PLL terms on and the FLL terms off in FLL mode and writes a record of
+every integration, and ``handover-check --word 10 --disc disc.hex`` compares
+them with the model as well as the measurement records. It covers the HANDOVER
+half of V5.
+
+``top_aiding_weak`` runs its channel at 40 dB-Hz and makes the mismatches with
+a wrong stream and the LOST indication with ``CL_THRESH``, because a channel at
+the C/N0 of the finding trips both detectors by chance only over seconds of
+signal. The aiding tests are not in the coverage list. Each runs 4 to 10 ms of
+signal, several minutes of coverage simulation per millisecond.
+
+Fetch deadline, record load and the closed vector loop
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Three more top-level tests take the aiding features to their limits, in both
+builds. Their scenarios, START scripts, segments and checks come from the
+model commands ``vector``, ``vector-start``, ``vector-segments``,
+``vector-search`` and ``vector-check``. They read ring 132 with a collection
+task of their own, which also checks and times every record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - What it does
+     - Checks
+   * - ``top_fetch_all``
+     - Every channel of the build tracks at 40 dB-Hz with an empty prediction
+       ring and the memory at 512 cycles. The testbench times the steps of
+       the tightest band's ``BLOCK`` register (L5 in the L1/L5 build) and
+       reads it about 60 cycles before a step. It then gives every channel one
+       segment, 3 Hz off the truth, in entry 0 of its ring, switching at the
+       first sample three blocks of its band after the value read, and writes
+       every ``TAIL`` at once.
+     - No SEG_LATE interrupt. Every measurement record bit for bit with the
+       model, which applies each segment on its switch sample, so a switch
+       one sample off shows in the carrier phase of the next record. Every
+       queue holds one entry (``LEVEL``) before the first switch. The fetch
+       time of every target, from its ``TAIL`` write to the last beat of the
+       burst that reads the entry (probed on the AXI ports), and from the
+       ``BLOCK`` read, which must be within 16,900 cycles.
+   * - ``top_record_load``
+     - Every channel tracks at 45 dB-Hz with ``AIDING`` = 0x8 (RECORD) from
+       its START, 1-ms integrations and 1-ms measurement epochs. 1 ms after
+       the START an 8 ms L1 search on slot 0 writes its 128 KB map to
+       ring 130. The run covers 12 ms of records.
+     - ``RECORDS_LOST`` 0, ``LOST`` 0 in every record, the aiding word 0x8,
+       ``INT_LEN`` 1, every channel's records in order with ``PERIOD`` one up
+       each time and one per millisecond after the first two, ``RECORDS`` equal to the
+       records read, the search result and map in their rings, no
+       measurement record dropped. Reports the worst and mean record latency.
+   * - ``top_vector_loop``
+     - Four L1 channels (and two L5 channels in the L1/L5 build) at 45 dB-Hz
+       start with ``AIDING`` = 0xD (RECORD, CARRIER 2, CODE 1) from the truth,
+       their code 0.1 chip ahead or behind and their frequency off by a
+       receiver clock error of 5 Hz at L1. The testbench plays flight
+       software from the records alone and writes a segment for every record,
+       switching three blocks after ``BLOCK``, with ``F_p`` from its estimate
+       less the record's ``FREQ_O``. The memory is at 512 cycles. The run
+       covers 78 ms.
+     - Over the second half of the run, at every measurement epoch, code
+       phase within 0.05 chip and Doppler within 2 Hz of the truth on every
+       vector channel. No SEG_LATE flag or interrupt, and the record checks
+       of ``top_record_load``.
+
+The fetch rule holds at the testbench memory's worst read latency, which we
+set at 512 core cycles (1.4 µs at 360 MHz). That is a latency a DDR read can
+show through an SoC interconnect under heavy load, and it is well above the
+few hundred nanoseconds of an idle one. ``+mem_read_latency=N`` holds the
+first beat of every read burst at least ``N`` cycles after its AR handshake.
+It is 0 unless a test sets it, so every other test sees the memory as before.
+
+The record latency is measured from outside. For every record the testbench
+takes the core cycle at which the last band sample of the record's block
+``BLOCK`` left the band port, and the core cycle of the write response of the
+record's entry, which is when ``TAIL`` moves. The difference contains the
+lane's turn and the loop's work as well, so it is an upper bound on the time
+from the correction write to ``TAIL``.
+
+The software of ``top_vector_loop`` keeps one receiver clock frequency for all
+its channels, and per channel a frequency term and a code rate. For the first
+20 ms it only fits a line to each channel's Costas phase (the arctangent of the
+prompt sums) and then takes the mean slope, in L1 cycles, as the clock term.
+From there a PLL closes through the segments: a common part on the mean phase
+drives the clock term and each channel's own part drives its frequency term,
+both second-order loops of 3 Hz on the phase less the fitted phase at the end
+of the fit. A PLL alone would also pull the 5 Hz in, but its overshoot at a
+bandwidth that keeps the jitter well under 2 Hz lasts tens of milliseconds.
+The code loop starts as a running mean of the code error that ``DISC_CODE``
+shows, taking out ``1/(n + 2)`` of it at the channel's record ``n``, and
+settles at a fiftieth. The test narrows the L5 early-late spacing from one
+chip to half a chip (``SPACING`` 1 and 5), because the variance of the code
+error grows with the spacing. Its band samples come from the integrating
+front end of the model (``Satellite.windowed_baseband``), because the code is
+judged against the truth.
+
+The figures below were measured with ``make test TESTS_ONLY="top_fetch_all_*
+top_record_load_* top_vector_loop_*" JOBS=2`` on the integrated design. The
+record latency is the upper bound defined above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figure
+     - L1 build
+     - L1/L5 build
+   * - ``top_fetch_all``
+     - worst fetch from the ``TAIL`` write, core cycles
+     - 3,028
+     - 4,928
+   * - ``top_fetch_all``
+     - worst fetch from the ``BLOCK`` read (budget 16,900), core cycles
+     - 3,290
+     - 5,303
+   * - ``top_record_load``
+     - records read, none lost
+     - 264
+     - 397
+   * - ``top_record_load``
+     - worst and mean record latency, core cycles
+     - 29,706 and 7,264
+     - 29,711 and 5,998
+   * - ``top_vector_loop``
+     - worst code error over the second half, chip
+     - 0.020
+     - 0.019
+   * - ``top_vector_loop``
+     - worst Doppler error over the second half, Hz
+     - 0.48
+     - 0.62
+   * - ``top_vector_loop``
+     - clock correction at the end, for a start error of 5 Hz at L1, Hz
+     - -5.047
+     - -4.887
+   * - ``top_vector_loop``
+     - worst record latency, core cycles
+     - 21,319
+     - 21,325
 
 Simulation rate
 ---------------
@@ -895,6 +1541,21 @@ into the design. Each must be hit at least once in the run.
    * - ``pps_near_steer_step``
      - a PPS request within one sample of a steering step
      - ``time_pps``, ``time_pps_l1``
+   * - ``aiding_pending_applied``
+     - an integration at or after an AIDING's block takes the pending word
+     - ``aiding_directed``, ``aiding_random``, ``loop_aiding_block``,
+       ``loop_aiding_pending``, ``loop_records`` and others, both builds
+   * - ``record_fifo_drop``
+     - a discriminator record finds the record FIFO full and is dropped
+     - ``record_full``, ``record_bursts``, ``record_saturation``,
+       ``loop_record_loss``, both builds
+   * - ``aided_loss_held``
+     - a loss reported by an aided integration leaves the channel in its state
+     - ``chan_aiding_lost``, ``chan_aiding_race``, both builds
+   * - ``flush_waiting_dropped``
+     - a segment request that waited through a flush is taken before the ring
+       move and dropped
+     - ``pred_flush_pick``, ``pred_flush_pick_l1l5``, ``pred_aiding_traffic``
 
 The top-level tests after a semicolon are not in the coverage run, because
 they take far too long under Verilator, so ``make coverage`` does not count
@@ -955,23 +1616,24 @@ assertion in the bound checkers, so the simulation tests check it too.
      - unbounded
    * - ``bus_wr.data``
      - each data burst matches its address burst and comes from one client
-     - records up to 40 beats, unbounded (k-induction, depth 6)
+     - three clients, records up to 40 beats, unbounded (k-induction, depth 6)
    * - ``bus_wr.commit``
      - a record commits after the responses of all its beats and carries any
        error to the ring table
-     - records up to 40 beats, unbounded (k-induction, depth 3)
+     - three clients, records up to 40 beats, unbounded (k-induction, depth 3)
    * - ``bus_rd.transfers``
      - every burst belongs to one request and stays within one part of it,
-       each beat reaches the client of its burst one cycle later with its
-       data, the last beat of a request is marked, and a request commits
-       once, after its last beat, in finishing order, with its count and
-       first error
-     - one client of four followed, unbounded (k-induction, depth 2)
+       each beat reaches the client of its burst and no other one cycle later
+       with its data, the last beat of a request is marked, and a request
+       commits once, after its last beat, in finishing order, with its count
+       and first error
+     - four clients with four requests in flight each, one request slot of 16
+       followed, unbounded (k-induction, depth 2)
    * - ``bus_rd.addr``
-     - the followed client's bursts continue its request at the next address
-       of the current part (the entry at ``HEAD``, then ``BASE`` after the
-       ring's end)
-     - one client of four followed, full 36-bit addresses, unbounded
+     - the followed request's bursts continue it at the next address of the
+       current part (the entry at ``HEAD``, then ``BASE`` after the ring's
+       end)
+     - one request slot of 16 followed, full 36-bit addresses, unbounded
        (k-induction, depth 2)
    * - ``bus_ring.table``
      - every write of an entry comes from an operation on its ring; a commit
@@ -979,8 +1641,25 @@ assertion in the bound checkers, so the simulation tests check it too.
        clears ``BUSY``; a commit with an error stops the ring and keeps both
        pointers; a lookup reserves only an enabled, idle, unstopped ring;
        register writes move a pointer only while the ring is disabled and
-       idle; no commit in the table names an invalid ring
+       idle; no commit in the table names an invalid ring; a ring move sets
+       ``HEAD`` to ``TAIL`` of an input ring whatever its state, and a read
+       ending after it keeps that ``HEAD``; the ``TAIL`` wake follows exactly
+       the applied ``TAIL`` writes of a prediction ring
      - one table entry followed, unbounded (k-induction, depth 4)
+   * - ``loop_aiding``
+     - for one channel followed from the ports, with free requests on every
+       other channel: after an aid for block ``b`` the first use at or after
+       ``b`` gets the aid's word, later uses get it as the word in force, no
+       use before ``b`` gets anything but the word in force, until the next
+       START, STOP, aid or time break; the ``AIDING`` status agrees
+     - 24 and 36 channels, unbounded (k-induction, depth 5)
+   * - ``loop_record``
+     - every record is written, counted in ``RECORDS_LOST`` or still held,
+       a record is dropped only with eight held, one request is open at a
+       time, and every accepted record sends exactly eight beats, none of
+       them waiting more than three cycles on the unit, before its done
+     - 24 and 36 channels, free bus within the write client protocol,
+       unbounded (k-induction, depth 14)
    * - ``tables`` (ctab, mbox)
      - one grant at a time to a lane that asks, one answer per grant, the
        answer the last value written before the grant (mailbox: zero after a

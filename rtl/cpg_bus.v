@@ -2,8 +2,8 @@
 //
 // The AXI4-Lite slave serves the global registers and the ring table here and
 // forwards the other regions to the units. The ring table is shared by the
-// slave and the two DMA engines, which move ring entries over the 128-bit AXI4
-// master with ID 0 in both directions.
+// slave, the two DMA engines and the ring move of cpg_pred. The engines move
+// ring entries over the 128-bit AXI4 master with ID 0 in both directions.
 `include "cpg_defs.vh"
 `include "cpg_bus_defs.vh"
 
@@ -104,7 +104,16 @@ module cpg_bus #(
     output [                `CPG_NUM_WR_CLIENTS-1:0] wr_data_ready,
     input  [`CPG_NUM_WR_CLIENTS*`CPG_AXI_DATA_W-1:0] wr_data,
     output [                `CPG_NUM_WR_CLIENTS-1:0] wr_done_valid,
-    output [                `CPG_NUM_WR_CLIENTS-1:0] wr_done_error
+    output [                `CPG_NUM_WR_CLIENTS-1:0] wr_done_error,
+
+    // ring move
+    input                    skip_req_valid,
+    output                   skip_req_ready,
+    input  [`CPG_RING_W-1:0] skip_req_ring,
+
+    // prediction ring TAIL written
+    output       tail_wake_valid,
+    output [5:0] tail_wake_target
 );
 
   localparam AW = `CPG_BEAT_ADDR_W;
@@ -171,6 +180,7 @@ module cpg_bus #(
   wire [      `CPG_TRES_W-1:0] tbl_wr_res_status;
   wire [               AW-1:0] tbl_wr_res_addr;
 
+  wire                         skip_ready;
   wire                         commit_done;
   wire                         ring_stop_valid;
   wire                         ring_clear_valid;
@@ -248,6 +258,31 @@ module cpg_bus #(
       .irq             (irq)
   );
 
+  // only the prediction client's bit is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CPG_NUM_RD_CLIENTS-1:0] rd_asking;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`CPG_NUM_RD_CLIENTS-1:0] rd_held;
+  wire                           skip_clear;
+  reg                            skip_waited_reg;
+
+  // The ring move of cpg_pred waits while a lookup of the prediction read
+  // client is between its pick and its ready pulse, so cpg_pred sees ready and
+  // skip_req_ready in the order the table served them. Once a move has waited
+  // for such a lookup, no new lookup of the client is picked until the move is
+  // taken, which bounds its wait to one lookup.
+  assign skip_clear = !rd_asking[`CPG_RD_PRED] && !rd_req_ready[`CPG_RD_PRED];
+  assign rd_held = {{(`CPG_NUM_RD_CLIENTS - 1) {1'b0}}, skip_req_valid && skip_waited_reg} <<
+      `CPG_RD_PRED;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skip_waited_reg <= 1'b0;
+    end else begin
+      skip_waited_reg <= skip_req_valid && !skip_ready && (skip_waited_reg || !skip_clear);
+    end
+  end
+
   cpg_bus_ring #(
       .L5_EN(L5_EN)
   ) u_ring (
@@ -285,6 +320,11 @@ module cpg_bus #(
       .wr_res_valid       (tbl_wr_res_valid),
       .wr_res_status      (tbl_wr_res_status),
       .wr_res_addr        (tbl_wr_res_addr),
+      .skip_op_valid      (skip_req_valid && skip_clear),
+      .skip_op_ready      (skip_ready),
+      .skip_op_ring       (skip_req_ring),
+      .tail_wake_valid    (tail_wake_valid),
+      .tail_wake_target   (tail_wake_target),
       .commit_done        (commit_done),
       .ring_stop_valid    (ring_stop_valid),
       .ring_clear_valid   (ring_clear_valid),
@@ -294,7 +334,7 @@ module cpg_bus #(
   cpg_bus_rd u_rd (
       .clk             (clk),
       .rst_n           (rst_n),
-      .rd_req_valid    (rd_req_valid),
+      .rd_req_valid    (rd_req_valid & ~rd_held),
       .rd_req_ready    (rd_req_ready),
       .rd_req_ring     (rd_req_ring),
       .rd_req_count    (rd_req_count),
@@ -304,6 +344,7 @@ module cpg_bus #(
       .rd_done_valid   (rd_done_valid),
       .rd_done_count   (rd_done_count),
       .rd_done_error   (rd_done_error),
+      .rd_asking       (rd_asking),
       .op_valid        (tbl_rd_valid),
       .op_ready        (tbl_rd_ready),
       .op_commit       (tbl_rd_commit),
@@ -379,6 +420,7 @@ module cpg_bus #(
   assign m_axi_bready   = rst_n;
   assign m_axi_arvalid  = ar_valid & rst_n;
   assign m_axi_rready   = rst_n;
+  assign skip_req_ready = skip_ready & rst_n;
 
   // fixed burst attributes
   assign m_axi_awid     = {`CPG_AXI_ID_W{1'b0}};

@@ -131,20 +131,24 @@ that switch seconds ahead, and software's first steering segment would wait
 behind them. An AIDING with FLUSH therefore also empties the way for new
 segments. In the cycle after acceptance cpg_pred:
 
-* removes from the target's queue every segment whose switch tracking index
-  ``s`` is at or after the block's first sample, ``(s - 1024 b) mod 2^64 <
-  2^63``. Queued segments that switch earlier stay and are applied as usual;
-* drops the target's requests in flight, their entries lost, as when the target
-  is disabled;
-* asks the bus to move the ``HEAD`` of the target's prediction ring to its
-  ``TAIL``, after every request of the target that was waiting has been taken.
+* removes from the target's queue every segment whose switch is in the
+  command's block or later, ``((s >> 10) - b) mod 2^32 < 2^31`` for the switch
+  tracking index ``s``. Queued segments that switch earlier stay and are
+  applied as usual;
+* drops the target's requests that the bus has already taken, their entries
+  lost, as when the target is disabled;
+* asks the bus at once to move the ``HEAD`` of the target's prediction ring to
+  its ``TAIL``.
 
-The command's register write is answered once the bus has taken the move, so
-the move sees the ``TAIL`` of the moment of the command and every entry that
-software writes after the answer is fetched. The segment in force goes on until
-software's next segment, which must switch at or after the command's block. A
-request of the target that the bus had already taken delivers its entries (the
-unit drops them) and leaves ``HEAD`` where the move put it.
+A request of the target that is still waiting for the bus is dropped if the bus
+takes it before the move, and kept if the bus takes it after the move, because
+it then reads only entries written after the move. A request taken before the
+move delivers its entries (the unit drops them) and leaves ``HEAD`` where the
+move put it. The bus takes the move within 33 cycles, and the command's register
+write is answered in the cycle after, so the move sees the ``TAIL`` of the
+moment of the command and every entry that software writes after the answer is
+fetched. The segment in force goes on until software's next segment, which must
+switch at or after the command's block.
 
 Discriminator records
 ---------------------
@@ -377,7 +381,9 @@ Ports between the units
    * - ``skip_req_valid``, ``skip_req_ready``, ``skip_req_ring``
      - pred, bus
      - 1, 1, 8
-     - move ``HEAD`` to ``TAIL``, held until ready, applied in the ready cycle
+     - move ``HEAD`` to ``TAIL``, held until ready, applied in the ready cycle.
+       Never ready in the cycle of an ``rd_req_ready`` of the prediction read
+       client, and ready within 33 cycles
    * - ``tail_wake_valid``, ``tail_wake_target``
      - bus, pred
      - 1, 6
@@ -396,7 +402,8 @@ The bus applies a ring move to an input ring of the build whatever its
 ``ENABLE`` and ``STOPPED`` bits, and ignores it for any other id. When the ring
 is ``BUSY``, the end of the transfer in flight leaves ``HEAD`` where the move
 put it. The bus reader accepts up to four requests in flight from one client.
-Their beats and dones come back in request order.
+Their dones come back in request order, and no beat of a request comes before
+the done of an earlier request of the same client that read nothing.
 
 Where requests meet
 -------------------
@@ -415,6 +422,10 @@ Where requests meet
      - the second replaces the first
    * - a flush and a lookup or pop of the same target in one cycle
      - the flush goes first
+   * - a flush and a request of the target waiting for ``rd_req_ready``
+     - the move does not wait for the request. A request taken before
+       ``skip_req_ready`` is dropped, and one taken after it is kept and reads
+       from the moved ``HEAD``
    * - a flush and a software write of ``TAIL``
      - cannot meet, because the write of ``CMD`` is answered only after the
        move has been taken
