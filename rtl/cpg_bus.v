@@ -112,8 +112,8 @@ module cpg_bus #(
     input  [`CPG_RING_W-1:0] skip_req_ring,
 
     // prediction ring TAIL written
-    output       tail_wake_valid,
-    output [5:0] tail_wake_target
+    output                     tail_wake_valid,
+    output [`CPG_TARGET_W-1:0] tail_wake_target
 );
 
   localparam AW = `CPG_BEAT_ADDR_W;

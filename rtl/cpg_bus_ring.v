@@ -60,8 +60,8 @@ module cpg_bus_ring #(
     input  [`CPG_RING_W-1:0] skip_op_ring,
 
     // TAIL written on a prediction ring
-    output reg       tail_wake_valid,
-    output reg [5:0] tail_wake_target,
+    output reg                     tail_wake_valid,
+    output reg [`CPG_TARGET_W-1:0] tail_wake_target,
 
     // table events
     output reg                   commit_done,
@@ -622,7 +622,7 @@ module cpg_bus_ring #(
   always @(posedge clk) begin
     if (stage_reg[ST_WRITE]) begin
       ring_event_id       <= op_ring_reg;
-      tail_wake_target    <= op_ring_reg[5:0];
+      tail_wake_target    <= op_ring_reg[`CPG_TARGET_W-1:0];
       reg_res_error       <= res_error_reg;
       reg_res_rdata       <= res_rdata_reg;
       rd_res_status       <= res_status_reg;
