@@ -305,6 +305,7 @@ Where requests meet
 .. include:: interface/nco.rst
 .. include:: interface/bus.rst
 .. include:: interface/fe.rst
+.. include:: interface/mitigation.rst
 .. include:: interface/time.rst
 .. include:: interface/gen.rst
 .. include:: interface/pred.rst
