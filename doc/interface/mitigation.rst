@@ -88,7 +88,7 @@ handled once, in order, by the first rule that applies:
 1. Hold: the sample is not blanked. ``release`` becomes 0 if the sample is a
    pulse sample and grows by one otherwise. When it is then at least ``RELEASE`` the
    state becomes closed.
-2. Open with ``run = MAX_RUN``: the window is closed by force. The sample is not
+2. Open with ``run`` at least ``MAX_RUN``: the window is closed by force. The sample is not
    blanked, it carries the overload mark, the state becomes hold with
    ``release = 0``, the overload counter grows and the overload interrupt
    pulses. The sample is a barrier (below).
@@ -108,9 +108,9 @@ every window by force on the sample after it opens. Missing counts leave the
 window state and the counters unchanged.
 
 The reach-back marks the ``PRE`` counts that entered just before the sample
-that opens the window, all still in the delay line, and every present one of
-them leaves blanked. It never reaches back past a *barrier*: the sample at
-which a window was closed by force, the first count after a restart, and the
+that opens the window, including the one that this sample pushes out of the
+delay line, and every present one of them leaves blanked. It never reaches back past a *barrier*: the sample at
+which a window was closed by force, the count that carries the restart flag, and the
 first count of a configuration that an APPLY put in force. A barrier count can
 itself be reached, the count before it cannot. Missing counts take a place in
 the reach-back, so ``PRE`` counts of it may hold fewer present samples. The
