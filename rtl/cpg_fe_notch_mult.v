@@ -1,0 +1,102 @@
+// Complex multiplier of the notch stage, operands to sums in three cycles
+`include "cpg_fe_mit_defs.vh"
+
+module cpg_fe_notch_mult (
+    input clk,
+    input rst_n,
+
+    // a * b takes both operands, and a * conj(b) (in_conjugate) keeps the last b
+    input                            in_valid,
+    input                            in_conjugate,
+    input [        `CPG_MIT_D_W-1:0] in_a_re,
+    input [        `CPG_MIT_D_W-1:0] in_a_im,
+    input [        `CPG_MIT_D_W-1:0] in_b_re,
+    input [        `CPG_MIT_D_W-1:0] in_b_im,
+    input [`CPG_MIT_NOTCH_SUM_W-1:0] in_round,
+
+    output [`CPG_MIT_NOTCH_SUM_W-1:0] out_re,
+    output [`CPG_MIT_NOTCH_SUM_W-1:0] out_im
+);
+
+  localparam DW = `CPG_MIT_D_W;
+  localparam SW = `CPG_MIT_NOTCH_SUM_W;
+
+  // operands
+  reg signed  [  DW-1:0] a_re_reg;
+  reg signed  [  DW-1:0] a_im_reg;
+  reg signed  [  DW-1:0] b_re_reg;
+  reg signed  [  DW-1:0] b_im_reg;
+  reg                    conjugate_reg;
+  reg         [  SW-1:0] round_reg;
+  reg                    valid_reg;
+
+  // products
+  reg signed  [2*DW-1:0] real_real_reg;
+  reg signed  [2*DW-1:0] imag_imag_reg;
+  reg signed  [2*DW-1:0] real_imag_reg;
+  reg signed  [2*DW-1:0] imag_real_reg;
+  reg                    conjugate_2_reg;
+  reg         [  SW-1:0] round_2_reg;
+  reg                    valid_2_reg;
+
+  // sums
+  reg         [  SW-1:0] re_reg;
+  reg         [  SW-1:0] im_reg;
+
+  wire signed [  SW-1:0] real_real = {real_real_reg[2*DW-1], real_real_reg};
+  wire signed [  SW-1:0] imag_imag = {imag_imag_reg[2*DW-1], imag_imag_reg};
+  wire signed [  SW-1:0] real_imag = {real_imag_reg[2*DW-1], real_imag_reg};
+  wire signed [  SW-1:0] imag_real = {imag_real_reg[2*DW-1], imag_real_reg};
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      a_re_reg      <= in_a_re;
+      a_im_reg      <= in_a_im;
+      conjugate_reg <= in_conjugate;
+      round_reg     <= in_round;
+      if (!in_conjugate) begin
+        b_re_reg <= in_b_re;
+        b_im_reg <= in_b_im;
+      end
+    end
+  end
+
+  // The sums hold until the next operation reaches them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg   <= 1'b0;
+      valid_2_reg <= 1'b0;
+    end else begin
+      valid_reg   <= in_valid;
+      valid_2_reg <= valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_reg) begin
+      real_real_reg   <= a_re_reg * b_re_reg;
+      imag_imag_reg   <= a_im_reg * b_im_reg;
+      real_imag_reg   <= a_re_reg * b_im_reg;
+      imag_real_reg   <= a_im_reg * b_re_reg;
+      conjugate_2_reg <= conjugate_reg;
+      round_2_reg     <= round_reg;
+    end
+  end
+
+  // a conj(b) = (ar br + ai bi) + j (ai br - ar bi)
+  always @(posedge clk) begin
+    if (valid_2_reg) begin
+      if (conjugate_2_reg) begin
+        re_reg <= real_real + imag_imag + round_2_reg;
+        im_reg <= imag_real - real_imag + round_2_reg;
+      end else begin
+        re_reg <= real_real - imag_imag + round_2_reg;
+        im_reg <= real_imag + imag_real + round_2_reg;
+      end
+    end
+  end
+
+  assign out_re = re_reg;
+  assign out_im = im_reg;
+
+endmodule
