@@ -149,8 +149,8 @@ size is ``2^-M`` in the terms of the plan (``z <- z + 2^-M y conj(d)``) and
 ``M`` runs from 6 to 40. A refused update is counted. Each of the ``sat``
 operations that clamps a part counts one saturation of the stage.
 
-In FIXED mode the same steps run with the programmed zero, and ``zn`` is never
-changed, so ``z = zn = zp * 2^8`` always.
+In FIXED mode the steps up to ``y`` run with the programmed zero. No update is
+formed, so ``z = zn = zp * 2^8`` always and no update is refused.
 
 On a blanked sample the stage coasts: ``p = rnd(z * d, 22)``, ``z = zn``,
 ``d = sat(p, 24)``, and no update is formed (``zn`` stays). The sample leaves
@@ -165,7 +165,8 @@ The stage's output replaces its input only while the stage is *applied*:
   inside a block;
 * OFF: never applied, and ``z``, ``zn`` and ``d`` are zero.
 
-When the stage is not applied its output is its input, exactly. The stage still
+When the stage is not applied, or the count is missing or blanked, its output
+is its input, exactly. The stage still
 runs in ADAPT mode, so it can find a tone before it is applied. The applied
 state of every stage is readable, and a change of it pulses the ``MIT_NOTCH``
 interrupt.
@@ -229,7 +230,8 @@ Taking a new configuration:
 * notch, ADAPT to ADAPT: ``z``, ``zn`` and the applied state are kept, and a
   change of ``K`` shifts ``d`` by the change: ``d = sat(d * 2^(K' - K), 24)``
   when ``K'`` is larger and ``d = rnd(d, K - K')`` when it is smaller, so the
-  tone estimate ``2^-K p`` goes on without a step;
+  tone estimate ``2^-K p`` goes on without a step. A part that the shift clamps
+  counts one saturation, with the count that puts the configuration in force;
 * notch, to FIXED: ``z = zn = zp * 2^8``, applied, and ``d`` is kept with the
   same shift for a change of ``K``;
 * requantizer, FIXED: ``g = GAIN``; AUTO from FIXED: ``g = GAIN``; AUTO to
