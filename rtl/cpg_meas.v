@@ -2,10 +2,12 @@
 //
 // An epoch opens one of two record buffers. Snapshots fill the buffer's
 // entries in the record RAM, and the buffer is complete once every lane has
-// reported a block at or past the epoch's block. Complete buffers are written
-// oldest first. Every epoch seen while enabled ends as one written record or
-// one dropped record.
+// reported a block at or past the epoch's block and the time base has sent
+// the epoch's mitigation flags. Complete buffers are written oldest first.
+// Every epoch seen while enabled ends as one written record or one dropped
+// record.
 `include "cpg_defs.vh"
+`include "cpg_fe_mit_defs.vh"
 
 module cpg_meas #(
     parameter L5_EN = 0
@@ -28,6 +30,14 @@ module cpg_meas #(
     // epochs
     input                    epoch_valid,
     input [`CPG_EPOCH_W-1:0] epoch_data,
+
+    // mitigation flags of an epoch, one report per band
+    input                          l1_mit_valid,
+    input [  `CPG_EPOCH_NUM_W-1:0] l1_mit_number,
+    input [`CPG_MIT_SUMMARY_W-1:0] l1_mit_flags,
+    input                          l5_mit_valid,
+    input [  `CPG_EPOCH_NUM_W-1:0] l5_mit_number,
+    input [`CPG_MIT_SUMMARY_W-1:0] l5_mit_flags,
 
     // lanes
     input  [             `CPG_MAX_LANES-1:0] snap_valid,
@@ -260,14 +270,45 @@ module cpg_meas #(
   wire [1:0] drops = {1'b0, epoch_drop} + {1'b0, writer_drop} + {1'b0, break_drop[0]} +
       {1'b0, break_drop[1]};
 
+  // A mitigation report joins the open buffer of its epoch number that still
+  // lacks the band's flags. Two buffers can match only when the trackers were
+  // started again inside the block of a waiting epoch, and the report then
+  // belongs to the newer epoch, whose flags come first. The L1 build has no L5
+  // reports, so its L5 flags count as received when a buffer opens.
+  reg [1:0] l1_seen_reg;
+  reg [1:0] l5_seen_reg;
+  wire [1:0] l1_match;
+  wire [1:0] l5_match;
+
+  assign l1_match[0] = l1_mit_valid && buffer_open[0] && !l1_seen_reg[0] &&
+      (buffer_epoch_reg[0][`CPG_EPOCH_NUMBER] == l1_mit_number);
+  assign l1_match[1] = l1_mit_valid && buffer_open[1] && !l1_seen_reg[1] &&
+      (buffer_epoch_reg[1][`CPG_EPOCH_NUMBER] == l1_mit_number);
+  assign l5_match[0] = l5_mit_valid && buffer_open[0] && !l5_seen_reg[0] &&
+      (buffer_epoch_reg[0][`CPG_EPOCH_NUMBER] == l5_mit_number);
+  assign l5_match[1] = l5_mit_valid && buffer_open[1] && !l5_seen_reg[1] &&
+      (buffer_epoch_reg[1][`CPG_EPOCH_NUMBER] == l5_mit_number);
+
+  wire l1_target = (l1_match == 2'b11) ? !older_reg : l1_match[1];
+  wire l5_target = (l5_match == 2'b11) ? !older_reg : l5_match[1];
+  wire [1:0] mit_done = l1_seen_reg & l5_seen_reg;
+  reg [`CPG_EPOCH_W-1:0] epoch_opened;
+
+  always @* begin
+    epoch_opened                 = epoch_data;
+    epoch_opened[`CPG_EPOCH_MIT] = 8'd0;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (buffer_index = 0; buffer_index < 2; buffer_index = buffer_index + 1) begin
         buffer_state_reg[buffer_index] <= B_FREE;
         buffer_mask_reg[buffer_index]  <= {NUM_CH{1'b0}};
       end
-      passed_reg <= 2'b00;
-      older_reg  <= 1'b0;
+      passed_reg  <= 2'b00;
+      older_reg   <= 1'b0;
+      l1_seen_reg <= 2'b00;
+      l5_seen_reg <= 2'b00;
     end else begin
       for (buffer_index = 0; buffer_index < 2; buffer_index = buffer_index + 1) begin
         passed_reg[buffer_index] <= passed_now[buffer_index];
@@ -277,11 +318,21 @@ module cpg_meas #(
           buffer_mask_reg[buffer_index][entry_index] <= 1'b1;
         end
 
+        // mitigation reports
+        if (l1_match != 2'b00 && l1_target == buffer_index[0]) begin
+          buffer_epoch_reg[buffer_index][`CPG_EPOCH_MIT_L1] <= l1_mit_flags;
+          l1_seen_reg[buffer_index] <= 1'b1;
+        end
+        if (l5_match != 2'b00 && l5_target == buffer_index[0]) begin
+          buffer_epoch_reg[buffer_index][`CPG_EPOCH_MIT_L5] <= l5_mit_flags;
+          l5_seen_reg[buffer_index] <= 1'b1;
+        end
+
         case (buffer_state_reg[buffer_index])
           B_OPEN: begin
             if (time_break) begin
               buffer_state_reg[buffer_index] <= B_FREE;
-            end else if (passed_reg[buffer_index] && !snap_busy) begin
+            end else if (passed_reg[buffer_index] && mit_done[buffer_index] && !snap_busy) begin
               buffer_state_reg[buffer_index] <= B_COMPLETE;
             end
           end
@@ -299,12 +350,14 @@ module cpg_meas #(
         endcase
       end
 
-      // open a buffer; its pass flag and entries restart
+      // open a buffer; its pass flag, entries and mitigation flags restart
       if (open_any) begin
         buffer_state_reg[open_buffer] <= B_OPEN;
-        buffer_epoch_reg[open_buffer] <= epoch_data;
+        buffer_epoch_reg[open_buffer] <= epoch_opened;
         buffer_mask_reg[open_buffer]  <= {NUM_CH{1'b0}};
         passed_reg[open_buffer]       <= 1'b0;
+        l1_seen_reg[open_buffer]      <= 1'b0;
+        l5_seen_reg[open_buffer]      <= (L5_EN == 0);
         older_reg                     <= buffer_free[!open_buffer] ? open_buffer : !open_buffer;
       end
     end

@@ -170,7 +170,8 @@ module cpg_meas_writer #(
     epoch[`CPG_EPOCH_COUNT],
     8'd0,
     ENTRY_COUNT,
-    10'd0,
+    2'd0,
+    epoch[`CPG_EPOCH_MIT],
     epoch[`CPG_EPOCH_FLAGS],
     epoch[`CPG_EPOCH_NUMBER]
   };

@@ -1,4 +1,5 @@
-// Time base: epochs, receiver time, steering, PPS targets and event tags.
+// Time base: epochs and their mitigation flags, receiver time, steering, PPS
+// targets and event tags.
 //
 // Three copies of the receiver-time integrator run on the same schedule of
 // changes. The live one follows the count and gives T for epochs and the
@@ -6,6 +7,7 @@
 // samples, and the trailing one stays a little behind so that event tags,
 // which reach us after their sample, still find T at their count.
 `include "cpg_defs.vh"
+`include "cpg_fe_mit_defs.vh"
 `include "cpg_time_defs.vh"
 
 module cpg_time #(
@@ -32,6 +34,11 @@ module cpg_time #(
     input                     fe_restart,
     output                    time_break,
 
+    input                          l1_summary_valid,
+    input [`CPG_MIT_SUMMARY_W-1:0] l1_summary,
+    input                          l5_summary_valid,
+    input [`CPG_MIT_SUMMARY_W-1:0] l5_summary,
+
     output [    `CPG_INDEX_W-1:0] l1_epoch_index,
     output [`CPG_EPOCH_NUM_W-1:0] l1_epoch_number,
     output [    `CPG_INDEX_W-1:0] l5_epoch_index,
@@ -39,6 +46,13 @@ module cpg_time #(
     output                        epoch_enable,
     output                        epoch_valid,
     output [    `CPG_EPOCH_W-1:0] epoch_data,
+
+    output                          l1_mit_valid,
+    output [  `CPG_EPOCH_NUM_W-1:0] l1_mit_number,
+    output [`CPG_MIT_SUMMARY_W-1:0] l1_mit_flags,
+    output                          l5_mit_valid,
+    output [  `CPG_EPOCH_NUM_W-1:0] l5_mit_number,
+    output [`CPG_MIT_SUMMARY_W-1:0] l5_mit_flags,
 
     output                    pps_req_valid,
     input                     pps_req_ready,
@@ -457,11 +471,60 @@ module cpg_time #(
       epoch_data_reg[`CPG_EPOCH_SEC]    <= epoch_sec_reg;
       epoch_data_reg[`CPG_EPOCH_SUB]    <= epoch_sub_reg;
       epoch_data_reg[`CPG_EPOCH_FLAGS]  <= epoch_flags;
+      epoch_data_reg[`CPG_EPOCH_MIT]    <= 8'd0;
     end
   end
 
   assign epoch_valid = epoch_valid_reg;
   assign epoch_data  = epoch_data_reg;
+
+  // Mitigation flags follow each report once its block has ended
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CPG_COUNT_W-1:0] hit_count = epoch_data_reg[`CPG_EPOCH_COUNT];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cpg_time_mit u_l1_mit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (epoch_en),
+      .clear        (break_reg),
+      .summary_valid(l1_summary_valid),
+      .summary      (l1_summary),
+      .summary_block(count[`CPG_MIT_L1_BLOCK_LOG2+:`CPG_BLOCK_W]),
+      .epoch_valid  (epoch_valid_reg),
+      .epoch_block  (hit_count[`CPG_MIT_L1_BLOCK_LOG2+:`CPG_BLOCK_W]),
+      .epoch_number (epoch_data_reg[`CPG_EPOCH_NUMBER]),
+      .mit_valid    (l1_mit_valid),
+      .mit_number   (l1_mit_number),
+      .mit_flags    (l1_mit_flags)
+  );
+
+  generate
+    if (L5_EN != 0) begin : g_l5_mit
+      cpg_time_mit u_l5_mit (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .enable       (epoch_en),
+          .clear        (break_reg),
+          .summary_valid(l5_summary_valid),
+          .summary      (l5_summary),
+          .summary_block(count[`CPG_MIT_L5_BLOCK_LOG2+:`CPG_BLOCK_W]),
+          .epoch_valid  (epoch_valid_reg),
+          .epoch_block  (hit_count[`CPG_MIT_L5_BLOCK_LOG2+:`CPG_BLOCK_W]),
+          .epoch_number (epoch_data_reg[`CPG_EPOCH_NUMBER]),
+          .mit_valid    (l5_mit_valid),
+          .mit_number   (l5_mit_number),
+          .mit_flags    (l5_mit_flags)
+      );
+    end else begin : g_no_l5_mit
+      assign l5_mit_valid  = 1'b0;
+      assign l5_mit_number = {`CPG_EPOCH_NUM_W{1'b0}};
+      assign l5_mit_flags  = {`CPG_MIT_SUMMARY_W{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_l5_summary = l5_summary_valid | (|l5_summary);
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // PPS targets
   cpg_time_pps u_pps (

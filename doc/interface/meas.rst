@@ -32,7 +32,10 @@ starts at byte ``32 + 32 * ch`` (beats ``2 + 2ch`` and ``3 + 2ch``).
      - ``CPG_EPOCH_NUMBER`` of the epoch
    * - 4-5
      - flags
-     - bits 5:0 ``CPG_EPOCH_FLAGS`` as the time base sent them, bits 15:6 zero
+     - bits 5:0 ``CPG_EPOCH_FLAGS`` as the time base sent them, bits 9:6 the
+       L1 mitigation flags and bits 13:10 the L5 mitigation flags (``BLANKED``,
+       ``NOTCH0``, ``NOTCH1``, ``OVERLOAD`` from the lowest bit up, L5 zero in
+       the L1 build), bits 15:14 zero
    * - 6
      - entry count
      - 24 or 36
@@ -128,7 +131,18 @@ of the lanes, so a lane waits at most three cycles on ``snap_ready``.
 Lane ``l`` has passed block ``k`` once it has sent ``lane_done_valid`` with a
 ``lane_done_block`` ``d`` such that ``(d - k) mod 2^32 < 2^31``. A record is
 complete when every lane of the build (lanes 0 and 1, and 2 and 3 in the L1/L5
-build) has passed its band's block of the epoch. It is then written.
+build) has passed its band's block of the epoch and the time base has sent the
+epoch's mitigation flags for every band of the build. It is then written.
+
+The mitigation flags come on one report per band after ``epoch_valid``, as the
+time base document describes. A report joins the open record whose epoch
+number it carries and that has no report of that band yet, and its flags go
+into the header. Two open records can match only when the time base's trackers
+were started again inside the block of an epoch that still waits for its
+flags. The newer record then takes the report, because the newer epoch's
+report comes first in that case. A report that matches no open record is
+ignored, for example the one of an epoch dropped because both buffers were in
+use.
 
 The lanes must keep two rules for this to work:
 
@@ -190,6 +204,8 @@ Where requests meet
        still in use
    * - an epoch and a time break in one cycle
      - the epoch is ignored (not counted)
+   * - a mitigation report and a time break in one cycle
+     - the report is lost with the open record that the break drops
 
 Registers
 ~~~~~~~~~
@@ -247,6 +263,12 @@ Ports
    * - ``epoch_valid``, ``epoch_data``
      - in
      - one pulse per epoch from the time base
+   * - ``l1_mit_valid``, ``l1_mit_number``, ``l1_mit_flags``
+     - in
+     - L1 mitigation flags of an epoch, with its number
+   * - ``l5_mit_valid``, ``l5_mit_number``, ``l5_mit_flags``
+     - in
+     - the same for L5, ignored in the L1 build
    * - ``snap_valid``, ``snap_ready``, ``snap_data``
      - in/out
      - snapshots, one channel per port per lane

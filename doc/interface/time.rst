@@ -89,6 +89,86 @@ When the L1 stream carries the epoch's index, ``epoch_valid`` pulses once with
    * - ``CPG_EPOCH_FLAGS``
      - bit 0 time valid at ``N_e``, bit 1 first epoch since the tracker
        started, bit 2 epochs were skipped since the previous report
+   * - ``CPG_EPOCH_MIT``
+     - zero, because the mitigation flags follow on reports of their own
+       (below)
+
+Mitigation flags
+----------------
+
+Every epoch gets four mitigation flags per band, which tell software whether
+the samples around the epoch were blanked, notched or overloaded. The front
+end sends a summary with the last count of every block of each band
+(``BLANKED``, ``NOTCH0``, ``NOTCH1`` and ``OVERLOAD``, as the mitigation
+document defines them), and we gather these summaries per epoch. The flags
+therefore cover whole blocks of 2,048 counts on L1 and 1,024 counts on L5,
+not single samples.
+
+Each summary goes to one epoch at most, the first epoch reported in its block
+or after it. The flags of an epoch are the OR of the summaries of every block
+after the block of the previous reported epoch, up to and including the block
+that holds ``N_e``. With an epoch period of 40,960 counts, for example, an
+epoch at count 61,440 (L1 block 30) gathers the L1 blocks 11 to 30 when the
+previous epoch was at 20,480 (block 10), and a summary of block 31 goes to the
+next epoch.
+
+The gathering starts again whenever the trackers start. Summaries that arrive
+while ``EPOCH_EN`` is clear are dropped, except the summary of the block of an
+epoch that was reported and still waits for it. The first epoch after
+``EPOCH_EN`` is set therefore gathers from the block of the first count that
+arrives once the bit is set, and a ``TIME_CTRL`` write takes effect in the
+cycle after its request. Epochs skipped by a catch-up are not reported, so
+their blocks go to the next reported epoch.
+
+A time break drops every summary gathered so far, together with the flags of
+an epoch that still waits for its block (``cpg_meas`` drops that epoch's
+record anyway). The first epoch after the break gathers from the block that
+holds the restart count. An epoch reported in the cycle of ``time_break`` gets
+no flags, because no record is opened for it.
+
+When ``EPOCH_EN`` is set again inside the block of an epoch that still waits,
+the first new epoch can lie in that same block. The block then belongs to the
+earlier epoch, and the new epoch reports zero flags for that band.
+
+The summary of the block that holds ``N_e`` arrives only when the block ends,
+which is after ``epoch_valid`` unless ``N_e`` lies near the end of the block.
+We don't hold back ``epoch_valid`` for it, because the L5 lanes can hand over
+their snapshots of an epoch long before its L1 block ends. The flags follow
+instead on one report per band, which ``cpg_meas`` merges into the epoch's
+record before it writes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Use
+   * - ``l1_summary_valid``, ``l1_summary``
+     - in
+     - L1 block summary, with ``count_valid`` of the block's last count,
+       bits as ``CPG_MIT_SUM_*``
+   * - ``l5_summary_valid``, ``l5_summary``
+     - in
+     - the same for L5, not used in the L1 build
+   * - ``l1_mit_valid``
+     - out
+     - one pulse per L1 report
+   * - ``l1_mit_number``
+     - out
+     - number ``e`` of the epoch the report belongs to
+   * - ``l1_mit_flags``
+     - out
+     - the gathered flags, bits as ``CPG_MIT_SUM_*``
+   * - ``l5_mit_valid``, ``l5_mit_number``, ``l5_mit_flags``
+     - out
+     - the same for L5, never pulsed in the L1 build
+
+Every epoch reported with ``epoch_valid`` gets exactly one report per band,
+unless a time break comes before its block has ended. A report comes two
+cycles after the summary of the epoch's block, or in the cycle after
+``epoch_valid`` when that summary has already arrived or the epoch shares the
+block of a waiting epoch. So a report never comes before its epoch, and the
+reports of one band follow epoch order except in the shared block.
 
 Time break
 ----------
@@ -96,9 +176,9 @@ Time break
 An ``fe_restart`` from ``cpg_fe`` means the count has started again after an fe
 reset. In the next cycle ``time_break`` pulses for one cycle to every unit,
 ``BREAK`` is set in ``TIME_STATUS`` and the ``TIME_BREAK`` interrupt pulses.
-Receiver time becomes invalid, a pending change and any PPS target are
-dropped, and the epoch trackers restart at ``e = 0`` on the new count. Software
-must set time again.
+Receiver time becomes invalid, a pending change, any PPS target and the
+mitigation flags gathered so far are dropped, and the epoch trackers restart
+at ``e = 0`` on the new count. Software must set time again.
 
 PPS
 ---

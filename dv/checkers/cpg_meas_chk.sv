@@ -36,7 +36,8 @@ module cpg_meas_chk #(
     input entry_valid,
     input entry_buffer,
     input beat_push,
-    input beat_room
+    input beat_room,
+    input [1:0] mit_done
 );
 
   localparam NUM_CH = L5_EN ? 36 : 24;
@@ -166,6 +167,12 @@ module cpg_meas_chk #(
   ))
   else $error("entry written into a buffer that is not open");
 
+  // a record is complete only with the mitigation flags of its epoch
+  complete_has_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (buffer_state0 != 2'd2 || mit_done[0]) && (buffer_state1 != 2'd2 || mit_done[1]))
+  else $error("record complete without its mitigation flags");
+
   // every epoch taken is written, dropped or still in a buffer
   integer taken;
   wire [31:0] in_use = {31'd0, buffer_state0 != 2'd0} + {31'd0, buffer_state1 != 2'd0};
@@ -217,5 +224,6 @@ bind cpg_meas cpg_meas_chk #(
     .entry_valid  (entry_valid),
     .entry_buffer (entry_buffer),
     .beat_push    (u_writer.stage_valid_reg),
-    .beat_room    (u_writer.fifo_s_ready)
+    .beat_room    (u_writer.fifo_s_ready),
+    .mit_done     (mit_done)
 );

@@ -1,11 +1,13 @@
 // Assertions for cpg_time
+`include "cpg_defs.vh"
+
 module cpg_time_chk (
     input clk,
     input rst_n,
 
     input        reg_req_valid,
     input        reg_rsp_valid,
-    input [19:0] irq_event,
+    input [`CPG_IRQ_W-1:0] irq_event,
 
     input        fe_restart,
     input        time_break,
@@ -13,6 +15,7 @@ module cpg_time_chk (
     input [63:0] count,
     input        init,
 
+    input        epoch_en,
     input        epoch_valid,
     input [31:0] epoch_number,
     input [63:0] epoch_count,
@@ -58,8 +61,11 @@ module cpg_time_chk (
   assert property (@(posedge clk) disable iff (!rst_n) reg_req_valid |-> ##[1:64] reg_rsp_valid)
   else $error("register request not answered");
 
+  localparam [`CPG_IRQ_W-1:0] OWN_IRQS = (1 << `CPG_IRQ_TIME_BREAK) | (1 << `CPG_IRQ_PPS) |
+      (1 << `CPG_IRQ_EVENT) | (1 << `CPG_IRQ_STEER);
+
   irq_own_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) (irq_event & ~20'h1c001) == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_event & ~OWN_IRQS) == 0)
   else $error("interrupt outside the time bits");
 
   // Time break follows the restart by one cycle
@@ -101,24 +107,31 @@ module cpg_time_chk (
       live_sub < SECOND && ahead_sub < SECOND && trail_sub < SECOND)
   else $error("sub-second time out of range");
 
-  // Epochs in order between breaks
+  // Epochs in order between breaks. Numbers start again at 0 when the
+  // trackers are started again, counts never go back.
   logic        epoch_seen;
+  logic        number_seen;
   logic [31:0] last_number;
   logic [63:0] last_count;
 
   always @(posedge clk) begin
     if (!rst_n || time_break) begin
-      epoch_seen <= 1'b0;
+      epoch_seen  <= 1'b0;
+      number_seen <= 1'b0;
     end else if (epoch_valid) begin
       epoch_seen  <= 1'b1;
+      number_seen <= 1'b1;
       last_number <= epoch_number;
       last_count  <= epoch_count;
+    end else if (!epoch_en) begin
+      number_seen <= 1'b0;
     end
   end
 
   epoch_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      epoch_valid && epoch_seen && !time_break |-> epoch_number > last_number && epoch_count > last_count)
+      epoch_valid && epoch_seen && !time_break |-> epoch_count > last_count &&
+          (!number_seen || epoch_number > last_number))
   else $error("epoch %0d at %0d after %0d at %0d", epoch_number, epoch_count, last_number, last_count);
 
   // PPS: requests held until taken, seconds in increasing order
@@ -166,6 +179,7 @@ bind cpg_time cpg_time_chk u_cpg_time_chk (
     .count_valid    (count_valid),
     .count          (count),
     .init           (init),
+    .epoch_en       (epoch_en),
     .epoch_valid    (epoch_valid),
     .epoch_number   (epoch_data[31:0]),
     .epoch_count    (epoch_data[95:32]),
@@ -184,4 +198,59 @@ bind cpg_time cpg_time_chk u_cpg_time_chk (
     .trail_sub      (trail_sub),
     .change_valid   (change_valid),
     .change_before  (change_before)
+);
+
+// Assertions for the mitigation flags of one band
+module cpg_time_mit_chk (
+    input clk,
+    input rst_n,
+
+    input        clear,
+    input        epoch_valid,
+    input [31:0] epoch_block,
+    input        waiting,
+    input [31:0] wait_block,
+    input        closes,
+    input        shared,
+    input        mit_valid
+);
+
+  // Two epochs wait at once only inside one block
+  shared_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      epoch_valid && waiting |-> epoch_block == wait_block)
+  else $error("epoch of block %0d reported while block %0d still waits", epoch_block, wait_block);
+
+  one_report_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) !(closes && shared))
+  else $error("a close and a shared epoch in one cycle");
+
+  // One report for every epoch taken, none without an epoch
+  integer owed;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      owed <= 0;
+    end else begin
+      owed <= owed + (epoch_valid ? 1 : 0) - (mit_valid ? 1 : 0);
+    end
+  end
+
+  reports_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) owed >= 0 && owed <= 2)
+  else $error("%0d mitigation reports owed", owed);
+
+endmodule
+
+bind cpg_time_mit cpg_time_mit_chk u_cpg_time_mit_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear),
+    .epoch_valid(epoch_valid),
+    .epoch_block(epoch_block),
+    .waiting    (wait_reg),
+    .wait_block (wait_block_reg),
+    .closes     (closes),
+    .shared     (shared),
+    .mit_valid  (mit_valid)
 );

@@ -69,6 +69,39 @@ class Record:
         return record
 
 
+# header flag bits of the mitigation flags: L1 in bits 9:6, L5 in bits 13:10
+MIT_SHIFT = 6
+MIT_BANDS = (("L1", 11, 0), ("L5", 10, 4))
+
+
+def chain_summaries(run, block_log2):
+    """Block number -> summary, from the output of the mitigation chain model (run_chain)."""
+    return {int(count) >> block_log2: int(summary)
+            for count, summary in zip(run["count"], run["summary"]) if summary >= 0}
+
+
+def epoch_mitigation(epoch_counts, summaries, first_count):
+    """Mitigation flags of each reported epoch, as the time base gathers them.
+
+    epoch_counts holds N_e of the epochs reported since the trackers started (or since a time break), in
+    order, and first_count the first count after that start. summaries maps "L1" and "L5" to
+    {block: summary}. Each epoch gets the OR of the summaries of the blocks after the previous epoch's
+    block up to its own, and the first one from the block of first_count on.
+    """
+    previous = {band: (first_count >> log2) - 1 for band, log2, _ in MIT_BANDS}
+    flags = []
+    for count in epoch_counts:
+        value = 0
+        for band, log2, shift in MIT_BANDS:
+            block = count >> log2
+            table = summaries.get(band, {})
+            for number in range(previous[band] + 1, block + 1):
+                value |= table.get(number, 0) << shift
+            previous[band] = max(previous[band], block)
+        flags.append(value)
+    return flags
+
+
 def lock_byte(status_word):
     return (status_word >> 16) & 0xFF
 

@@ -43,6 +43,12 @@ module tb_meas #(
   reg time_break;
   reg epoch_valid;
   reg [`CPG_EPOCH_W-1:0] epoch_data;
+  reg l1_mit_valid;
+  reg [`CPG_EPOCH_NUM_W-1:0] l1_mit_number;
+  reg [3:0] l1_mit_flags;
+  reg l5_mit_valid;
+  reg [`CPG_EPOCH_NUM_W-1:0] l5_mit_number;
+  reg [3:0] l5_mit_flags;
   reg [NL-1:0] snap_valid;
   wire [NL-1:0] snap_ready;
   reg [NL*`CPG_SNAP_W-1:0] snap_data;
@@ -78,6 +84,12 @@ module tb_meas #(
       .time_break     (time_break),
       .epoch_valid    (epoch_valid),
       .epoch_data     (epoch_data),
+      .l1_mit_valid   (l1_mit_valid),
+      .l1_mit_number  (l1_mit_number),
+      .l1_mit_flags   (l1_mit_flags),
+      .l5_mit_valid   (l5_mit_valid),
+      .l5_mit_number  (l5_mit_number),
+      .l5_mit_flags   (l5_mit_flags),
       .snap_valid     (snap_valid),
       .snap_ready     (snap_ready),
       .snap_data      (snap_data),
@@ -144,6 +156,7 @@ module tb_meas #(
     logic [31:0] sec;
     logic [57:0] sub;
     logic [5:0]  flags;
+    logic [7:0]  mit;
   } epoch_t;
 
   logic [255:0] want_entry[NUM_CH];
@@ -170,6 +183,7 @@ module tb_meas #(
     epoch.sec    = $urandom;
     epoch.sub    = {26'($urandom), 32'($urandom)};
     epoch.flags  = 6'($urandom);
+    epoch.mit    = L5_EN ? 8'($urandom) : {4'd0, 4'($urandom)};
     return epoch;
   endfunction
 
@@ -223,7 +237,8 @@ module tb_meas #(
 
   // Queue the record that must be written for an epoch with the entries so far
   task automatic expect_record(input epoch_t epoch, input [31:0] dropped);
-    want_beats.push_back({epoch.count, 8'd0, 8'(NUM_CH), 10'd0, epoch.flags, epoch.number});
+    want_beats.push_back({epoch.count, 8'd0, 8'(NUM_CH), 2'd0, epoch.mit, epoch.flags, epoch.number
+                         });
     want_beats.push_back({dropped, 6'd0, epoch.sub, epoch.sec});
     for (int ch = 0; ch < NUM_CH; ch++) begin
       want_beats.push_back(want_entry[ch][127:0]);
@@ -397,12 +412,40 @@ module tb_meas #(
     end
   endtask
 
+  // The time base sends the mitigation flags of each band after the epoch,
+  // unless a test sends them itself
+  bit mit_by_test;
+
+  task automatic send_mit(input bit l1, input bit l5, input [31:0] number, input [7:0] mit);
+    @(negedge clk);
+    l1_mit_valid  = l1;
+    l1_mit_number = number;
+    l1_mit_flags  = mit[3:0];
+    l5_mit_valid  = l5;
+    l5_mit_number = number;
+    l5_mit_flags  = mit[7:4];
+    @(negedge clk);
+    l1_mit_valid = 1'b0;
+    l5_mit_valid = 1'b0;
+  endtask
+
   task automatic send_epoch(input epoch_t epoch);
     @(negedge clk);
     epoch_valid = 1'b1;
     epoch_data  = pack_epoch(epoch);
     @(negedge clk);
     epoch_valid = 1'b0;
+    if (!mit_by_test) begin
+      l1_mit_valid  = 1'b1;
+      l1_mit_number = epoch.number;
+      l1_mit_flags  = epoch.mit[3:0];
+      l5_mit_valid  = (L5_EN != 0);
+      l5_mit_number = epoch.number;
+      l5_mit_flags  = epoch.mit[7:4];
+      @(negedge clk);
+      l1_mit_valid = 1'b0;
+      l5_mit_valid = 1'b0;
+    end
   endtask
 
   task automatic send_lstat(input integer ch, input [31:0] data);
@@ -700,6 +743,76 @@ module tb_meas #(
     expect_reg(DROPPED, 32'd0);
   endtask
 
+  // Mitigation flags that arrive late, out of band order, for no open
+  // record, twice, or for two open records of one epoch number
+  task automatic test_mitigation();
+    epoch_t first;
+    epoch_t second;
+    epoch_t third;
+    epoch_t older;
+    epoch_t newer;
+    write_reg(CTRL, 32'd1);
+    mit_by_test = 1'b1;
+
+    // every lane passes the block long before the flags, L5 ahead of L1
+    first = make_epoch(32'd40, 64'd3_000_000);
+    send_epoch(first);
+    queue_epoch_work(first, 60, 1'b1);
+    while (!lanes_idle()) @(negedge clk);
+    repeat (50) @(negedge clk);
+    expect_reg(STATUS, 32'd1);
+    `MEAS_CHECK_EQ("records before the flags", got_records, 0);
+    send_mit(1'b0, 1'b1, 32'd40, first.mit);
+    repeat (50) @(negedge clk);
+    expect_reg(STATUS, 32'd1);
+    send_mit(1'b0, 1'b0, 32'd99, 8'hff);
+    send_mit(1'b1, 1'b0, 32'd41, 8'hff);
+    repeat (20) @(negedge clk);
+    expect_reg(STATUS, 32'd1);
+    send_mit(1'b1, 1'b0, 32'd40, first.mit);
+    expect_record(first, 32'd0);
+    check_records();
+
+    // both bands in the cycle after the epoch, and a second report of a band
+    // that already has its flags is ignored
+    second = make_epoch(32'd41, 64'd3_040_920);
+    send_epoch(second);
+    send_mit(1'b1, L5_EN != 0, 32'd41, second.mit);
+    send_mit(1'b1, L5_EN != 0, 32'd41, ~second.mit);
+    queue_epoch_work(second, 60, 1'b1);
+    expect_record(second, 32'd0);
+    check_records();
+
+    // an open record dropped by a time break before its flags
+    third = make_epoch(32'd42, 64'd3_081_840);
+    send_epoch(third);
+    queue_epoch_work(third, 30, 1'b1);
+    while (!lanes_idle()) @(negedge clk);
+    pulse_break();
+    clear_entries();
+    send_mit(1'b1, L5_EN != 0, 32'd42, third.mit);
+    repeat (20) @(negedge clk);
+    expect_reg(STATUS, 32'd0);
+    expect_reg(DROPPED, 32'd1);
+
+    // two open records of epoch 0: the newer one's flags come first
+    older = make_epoch(32'd0, 64'd200_000);
+    newer = make_epoch(32'd0, 64'd200_096);
+    send_epoch(older);
+    send_epoch(newer);
+    queue_lane_dones(newer, 0);
+    while (!lanes_idle()) @(negedge clk);
+    send_mit(1'b1, L5_EN != 0, 32'd0, newer.mit);
+    repeat (20) @(negedge clk);
+    expect_reg(STATUS, 32'd9);
+    send_mit(1'b1, L5_EN != 0, 32'd0, older.mit);
+    expect_record(older, 32'd1);
+    expect_record(newer, 32'd1);
+    check_records();
+    expect_reg(RECORDS, 32'd4);
+    expect_reg(DROPPED, 32'd1);
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -731,6 +844,13 @@ module tb_meas #(
     time_break      = 1'b0;
     epoch_valid     = 1'b0;
     epoch_data      = '0;
+    l1_mit_valid    = 1'b0;
+    l1_mit_number   = '0;
+    l1_mit_flags    = '0;
+    l5_mit_valid    = 1'b0;
+    l5_mit_number   = '0;
+    l5_mit_flags    = '0;
+    mit_by_test     = 1'b0;
     snap_valid      = '0;
     snap_data       = '0;
     lane_done_valid = '0;
@@ -763,6 +883,7 @@ module tb_meas #(
       "time_break": test_break();
       "discard": test_discard();
       "reset": test_reset();
+      "mitigation": test_mitigation();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -111,3 +111,15 @@ meas_full_random_state_FILES := dv/unit/meas/files.f
 meas_full_random_state_TOP := tb_meas
 meas_full_random_state_ARGS := +test=full $(call SIM_RANDOM_START,202,cpg_meas)
 meas_full_random_state_SEED := 18
+
+TESTS += meas_mitigation
+meas_mitigation_FILES := dv/unit/meas/files.f
+meas_mitigation_TOP := tb_meas
+meas_mitigation_ARGS := +test=mitigation
+meas_mitigation_SEED := 19
+
+TESTS += meas_mitigation_l1l5
+meas_mitigation_l1l5_FILES := dv/unit/meas/files.f
+meas_mitigation_l1l5_TOP := tb_meas_l1l5
+meas_mitigation_l1l5_ARGS := +test=mitigation
+meas_mitigation_l1l5_SEED := 20

@@ -2,6 +2,7 @@
 ../../../rtl/cpg_time_integ.v
 ../../../rtl/cpg_time_change.v
 ../../../rtl/cpg_time_epoch.v
+../../../rtl/cpg_time_mit.v
 ../../../rtl/cpg_time_pps.v
 ../../../rtl/cpg_time_event.v
 ../../../rtl/cpg_time_regs.v

@@ -1,5 +1,6 @@
 // Unit testbench for cpg_time
 `timescale 1ns / 1ps
+`include "cpg_defs.vh"
 
 module tb_time #(
     parameter L5_EN = 1
@@ -23,7 +24,7 @@ module tb_time #(
   wire reg_rsp_valid;
   wire [31:0] reg_rsp_rdata;
   wire reg_rsp_error;
-  wire [19:0] irq_event;
+  wire [`CPG_IRQ_W-1:0] irq_event;
 
   logic l1_stream_valid = 1'b0;
   logic [63:0] l1_stream_index = '0;
@@ -33,13 +34,23 @@ module tb_time #(
   logic [63:0] count = '0;
   logic fe_restart = 1'b0;
   wire time_break;
+  logic l1_summary_valid = 1'b0;
+  logic [3:0] l1_summary = '0;
+  logic l5_summary_valid = 1'b0;
+  logic [3:0] l5_summary = '0;
   wire [63:0] l1_epoch_index;
   wire [31:0] l1_epoch_number;
   wire [63:0] l5_epoch_index;
   wire [31:0] l5_epoch_number;
   wire epoch_enable;
   wire epoch_valid;
-  wire [191:0] epoch_data;
+  wire [`CPG_EPOCH_W-1:0] epoch_data;
+  wire l1_mit_valid;
+  wire [31:0] l1_mit_number;
+  wire [3:0] l1_mit_flags;
+  wire l5_mit_valid;
+  wire [31:0] l5_mit_number;
+  wire [3:0] l5_mit_flags;
   wire pps_req_valid;
   logic pps_req_ready = 1'b0;
   wire [63:0] pps_req_count;
@@ -70,6 +81,10 @@ module tb_time #(
       .count          (count),
       .fe_restart     (fe_restart),
       .time_break     (time_break),
+      .l1_summary_valid(l1_summary_valid),
+      .l1_summary     (l1_summary),
+      .l5_summary_valid(l5_summary_valid),
+      .l5_summary     (l5_summary),
       .l1_epoch_index (l1_epoch_index),
       .l1_epoch_number(l1_epoch_number),
       .l5_epoch_index (l5_epoch_index),
@@ -77,6 +92,12 @@ module tb_time #(
       .epoch_enable   (epoch_enable),
       .epoch_valid    (epoch_valid),
       .epoch_data     (epoch_data),
+      .l1_mit_valid   (l1_mit_valid),
+      .l1_mit_number  (l1_mit_number),
+      .l1_mit_flags   (l1_mit_flags),
+      .l5_mit_valid   (l5_mit_valid),
+      .l5_mit_number  (l5_mit_number),
+      .l5_mit_flags   (l5_mit_flags),
       .pps_req_valid  (pps_req_valid),
       .pps_req_ready  (pps_req_ready),
       .pps_req_count  (pps_req_count),
@@ -171,6 +192,125 @@ module tb_time #(
   endtask
 
   // -------------------------------------------------------------------------
+  // Block summaries and the mitigation flags of each epoch report
+  // -------------------------------------------------------------------------
+  logic [3:0] l1_table[longint];
+  logic [3:0] l5_table[longint];
+
+  function automatic logic [3:0] summary_of(input int band, input longint block);
+    if (band == 0) return l1_table.exists(block) ? l1_table[block] : 4'd0;
+    return l5_table.exists(block) ? l5_table[block] : 4'd0;
+  endfunction
+
+  typedef struct {
+    longint number;
+    logic [3:0] flags;
+  } report_t;
+
+  // the gathering rule of the specification, per band
+  bit model_enable = 1'b0;
+  logic [3:0] pool[2] = '{4'd0, 4'd0};
+  bit open[2] = '{1'b0, 1'b0};
+  longint open_number[2];
+  longint open_block[2];
+  logic [3:0] open_flags[2];
+  bit last_seen[2] = '{1'b0, 1'b0};
+  longint last_block[2];
+  report_t wanted[2][$];
+  int reports_checked = 0;
+  int nonzero_reports = 0;
+
+  task automatic want_report(input int band, input longint number, input logic [3:0] flags);
+    report_t r;
+    r.number = number;
+    r.flags  = flags;
+    wanted[band].push_back(r);
+  endtask
+
+  task automatic model_epoch(input int band, input longint number, input longint block);
+    if (open[band]) begin
+      // the block already belongs to the epoch that waits for it
+      want_report(band, number, 4'd0);
+    end else if (last_seen[band] && last_block[band] >= block) begin
+      want_report(band, number, pool[band]);
+      pool[band] = 4'd0;
+    end else begin
+      open[band] = 1'b1;
+      open_number[band] = number;
+      open_block[band] = block;
+      open_flags[band] = pool[band];
+      pool[band] = 4'd0;
+    end
+  endtask
+
+  task automatic model_summary(input int band, input longint block, input logic [3:0] value);
+    last_seen[band]  = 1'b1;
+    last_block[band] = block;
+    if (open[band] && block >= open_block[band]) begin
+      want_report(band, open_number[band], open_flags[band] | value);
+      open[band] = 1'b0;
+    end else if (model_enable || open[band]) begin
+      pool[band] |= value;
+    end
+  endtask
+
+  task automatic check_report(input int band, input longint number, input logic [3:0] flags);
+    int found;
+    found = -1;
+    for (int k = 0; k < wanted[band].size(); k++) begin
+      if (found < 0 && wanted[band][k].number == number) found = k;
+    end
+    if (found < 0) begin
+      fail($sformatf("band %0d: mitigation report for epoch %0d not expected", band, number));
+    end else begin
+      if (flags != wanted[band][found].flags)
+        fail($sformatf("band %0d epoch %0d: mitigation flags %b, expected %b", band, number, flags,
+                       wanted[band][found].flags));
+      if (flags != 0) nonzero_reports++;
+      reports_checked++;
+      wanted[band].delete(found);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (epoch_valid && !time_break) begin
+        longint n;
+        n = epoch_data[95:32];
+        if (epoch_data[199:192] != 0) fail($sformatf("epoch at %0d carries flags %h", n, epoch_data[199:192]));
+        model_epoch(0, longint'(epoch_data[31:0]), n / 2048);
+        if (L5_EN != 0) model_epoch(1, longint'(epoch_data[31:0]), n / 1024);
+      end
+      if (count_valid && fe_restart) begin
+        for (int band = 0; band < 2; band++) begin
+          pool[band] = 4'd0;
+          open[band] = 1'b0;
+          last_seen[band] = 1'b0;
+        end
+      end
+      if (l1_summary_valid) model_summary(0, count / 2048, l1_summary);
+      if (l5_summary_valid) model_summary(1, count / 1024, l5_summary);
+      if (!model_enable) begin
+        for (int band = 0; band < 2; band++) if (!open[band]) pool[band] = 4'd0;
+      end
+      if (reg_req_valid && reg_req_write && reg_req_addr == BASE) model_enable = reg_req_wdata[0];
+      if (l1_mit_valid) check_report(0, longint'(l1_mit_number), l1_mit_flags);
+      if (l5_mit_valid) begin
+        if (L5_EN == 0) fail("L5 mitigation report in the L1 build");
+        else check_report(1, longint'(l5_mit_number), l5_mit_flags);
+      end
+    end
+  end
+
+  task automatic check_reports_done();
+    repeat (10) @(posedge clk);
+    for (int band = 0; band < 2; band++) begin
+      for (int k = 0; k < wanted[band].size(); k++)
+        fail($sformatf("band %0d: no mitigation report for epoch %0d", band, wanted[band][k].number));
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
   // Stream driver, shaped like the front end's core side: L5 with the count,
   // L1 one cycle after the odd count
   // -------------------------------------------------------------------------
@@ -193,6 +333,8 @@ module tb_time #(
     l5_stream_valid <= 1'b0;
     l1_stream_valid <= 1'b0;
     fe_restart <= 1'b0;
+    l1_summary_valid <= 1'b0;
+    l5_summary_valid <= 1'b0;
     if (l1_pending) begin
       l1_stream_valid <= 1'b1;
       l1_stream_index <= l1_pending_index;
@@ -219,6 +361,15 @@ module tb_time #(
       if (next_count % 2 == 1) begin
         l1_pending = 1'b1;
         l1_pending_index = next_count / 2;
+      end
+      // block summaries with the last count of each block
+      if (next_count % 2048 == 2047) begin
+        l1_summary_valid <= 1'b1;
+        l1_summary <= summary_of(0, next_count / 2048);
+      end
+      if (L5_EN != 0 && next_count % 1024 == 1023) begin
+        l5_summary_valid <= 1'b1;
+        l5_summary <= summary_of(1, next_count / 1024);
       end
       model_count(next_count, init);
       live = next_count;
@@ -558,7 +709,7 @@ module tb_time #(
   always @(posedge clk) begin
     if (rst_n && time_break) break_pulses++;
     if (rst_n && irq_event[0]) break_irqs++;
-    if (rst_n && (irq_event & ~20'h1c001) != 0) fail($sformatf("interrupt bits %h", irq_event));
+    if (rst_n && (irq_event & ~`CPG_IRQ_W'h1c001) != 0) fail($sformatf("interrupt bits %h", irq_event));
   end
 
   // PPS with steering steps next to the pulse
@@ -778,6 +929,65 @@ module tb_time #(
     end
   endtask
 
+  // Summaries around epochs at the end, middle and start of their blocks, the
+  // trackers set again inside a waiting epoch's block, and a time break while
+  // an epoch waits
+  task automatic wait_offset(input longint low, input longint high);
+    while (live % 2048 < low || live % 2048 > high) @(posedge clk);
+  endtask
+
+  task automatic test_mitigation();
+    longint first, n_a, n_b, period;
+    int seen;
+    density = 80;
+    start_stream(100);
+    for (longint b = 0; b < 200; b++) begin
+      l1_table[b] = ($urandom_range(2) == 0) ? 4'd0 : 4'($urandom_range(1, 15));
+      l5_table[2*b] = ($urandom_range(2) == 0) ? 4'd0 : 4'($urandom_range(1, 15));
+      l5_table[2*b+1] = ($urandom_range(2) == 0) ? 4'd0 : 4'($urandom_range(1, 15));
+    end
+
+    // the first epoch ends its block, so its summary comes before the report
+    first = (live / 2048 + 5) * 2048 + 2046;
+    period = 41944;
+    l1_table[first / 2048] = 4'b0001;
+    l1_table[first / 2048 - 1] = 4'b0010;
+    l1_table[(first + period) / 2048] = 4'b0000;
+    l1_table[(first + period) / 2048 + 1] = 4'b1000;
+    program_epochs(first, period);
+    wait_offset(900, 1100);
+    reg_write(8'h00, 32'h1);
+    wait_count(first + 3 * period + 8);
+    seen = epochs_seen;
+    if (seen != 4) fail($sformatf("%0d epochs before the restart of the trackers", seen));
+
+    // EPOCH_EN set again while epoch 3 waits, with the next epoch in its blocks
+    n_a = first + 3 * period;
+    n_b = n_a + 96;
+    if (n_a % 2048 + 96 >= 2048 || n_a % 1024 + 96 >= 1024) fail("epoch 3 too close to its block end");
+    reg_write(8'h00, 32'h0);
+    program_epochs(n_b, 40920);
+    reg_write(8'h00, 32'h1);
+    wait_count(n_b + 2 * 40920 + 8);
+    if (epochs_seen != seen + 3) fail($sformatf("%0d epochs after the restart", epochs_seen - seen));
+
+    // a time break while epoch 2 of the new series waits for its block
+    if ((n_b + 2 * 40920) % 2048 > 1900) fail("epoch before the break too close to its block end");
+    program_epochs(3 * 2048, 40920);
+    restart_count = 300;
+    restart_request = 1'b1;
+    while (restart_request) @(posedge clk);
+    wait_count(3 * 2048 + 40920 + 2048 + 16);
+    if (epochs_seen != seen + 5) fail($sformatf("%0d epochs in all after the break", epochs_seen - seen));
+    check_reports_done();
+    // eight epochs are closed on both bands, and the one cut by the break may
+    // have closed on L5 already
+    if (reports_checked < (L5_EN != 0 ? 16 : 8) || reports_checked > (L5_EN != 0 ? 17 : 8))
+      fail($sformatf("%0d mitigation reports checked", reports_checked));
+    if (nonzero_reports == 0) fail("no mitigation report with a flag set");
+    $display("%0d mitigation reports checked, %0d with flags", reports_checked, nonzero_reports);
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "epochs";
@@ -790,9 +1000,10 @@ module tb_time #(
       "pps_enable_edge": test_pps_enable_edge();
       "events": test_events();
       "snapshot": test_snapshot();
+      "mitigation": test_mitigation();
       default: fail($sformatf("unknown test %s", test));
     endcase
-    repeat (10) @(posedge clk);
+    check_reports_done();
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin

@@ -97,3 +97,22 @@ time_pps_enable_edge_l1_FILES := dv/unit/time/files.f
 time_pps_enable_edge_l1_TOP := tb_time_l1
 time_pps_enable_edge_l1_ARGS := +test=pps_enable_edge
 time_pps_enable_edge_l1_SEED := 16
+
+TESTS += time_mitigation
+time_mitigation_FILES := dv/unit/time/files.f
+time_mitigation_TOP := tb_time
+time_mitigation_ARGS := +test=mitigation
+time_mitigation_SEED := 17
+
+TESTS += time_mitigation_l1
+time_mitigation_l1_FILES := dv/unit/time/files.f
+time_mitigation_l1_TOP := tb_time_l1
+time_mitigation_l1_ARGS := +test=mitigation
+time_mitigation_l1_SEED := 18
+
+TESTS += time_mitigation_verilator
+time_mitigation_verilator_FILES := dv/unit/time/files.f
+time_mitigation_verilator_TOP := tb_time
+time_mitigation_verilator_ARGS := +test=mitigation
+time_mitigation_verilator_SEED := 19
+time_mitigation_verilator_SIM := verilator
