@@ -182,7 +182,9 @@ The requantizer maps the output of stage 1 back to a code with the gain
     v = y * g                              16 fraction bits, part by part
     c = clamp(floor(v / 2^17), -8, 7)      the nearest level 2c + 1
 
-A clamped part counts one saturation. Unity gain with both stages off and the
+A missing or blanked count is mapped like any other, but only present samples
+that are not blanked count saturations and enter the sums below. A clamped part
+counts one saturation. Unity gain with both stages off and the
 blanker off gives back every input code, so the chain is the identity.
 
 In FIXED mode ``g = GAIN``. In AUTO mode the gain changes only at block starts.
@@ -242,7 +244,8 @@ flagged count every notch stage to ``z = zn`` of its starting value (the
 programmed zero in ADAPT and FIXED, zero in OFF) with ``d = 0`` and not applied
 (applied in FIXED), the blanker to closed with the count a barrier, and the
 requantizer's gain to ``GAIN`` with its sums dropped. The configuration in
-force is kept. A pending APPLY is cancelled when the flagged count enters the
+force is kept. When a restart and a switch fall on one count, the restart
+clears with the old configuration and the switch then applies its own rules. A pending APPLY is cancelled when the flagged count enters the
 chain, because its block was named in the old count, and ``CANCELLED`` is set.
 A core reset puts every register and the configuration in force back to reset
 values.
@@ -253,8 +256,10 @@ Block summary
 With the last count of each block the chain sends the block's summary, in the
 same cycle as that count leaves it: ``BLANKED`` (a sample of the block was
 blanked), ``NOTCH0`` and ``NOTCH1`` (the stage was applied in the block) and
-``OVERLOAD`` (a sample of the block carries the overload mark). A block that a
-restart cuts short sends no summary. The time base gathers the summaries into
+``OVERLOAD`` (a sample of the block carries the overload mark). A restart drops
+what its block had gathered, so the summary at the next block end covers the
+counts from the restart on, and a block whose last count never arrives sends no
+summary. The time base gathers the summaries into
 the measurement records (see the time base and measurement documents), so the
 records report mitigation per block, not per sample.
 
