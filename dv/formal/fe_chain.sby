@@ -17,6 +17,11 @@ abc pdr
 [script]
 read_slang --top cpg_fe_chain_fv -I . cpg_fe_blank.v cpg_fe_notch.v cpg_fe_notch_mult.v cpg_fe_requant.v cpg_fe_chain.v cpg_fe_chain_fv.sv
 prep -top cpg_fe_chain_fv
+# A renamed signal must stop the proof rather than drop its cut
+select -assert-count 1 cpg_fe_chain_fv/u_dut.u_requant.step_down_reg
+select -assert-count 1 cpg_fe_chain_fv/u_dut.u_requant.step_up_reg
+select -assert-count 1 cpg_fe_chain_fv/u_dut.u_notch0.zmag_after
+select -assert-count 1 cpg_fe_chain_fv/u_dut.u_notch1.zmag_after
 cutpoint cpg_fe_chain_fv/u_dut.u_requant.step_down_reg cpg_fe_chain_fv/u_dut.u_requant.step_up_reg
 cutpoint cpg_fe_chain_fv/u_dut.u_notch0.zmag_after cpg_fe_chain_fv/u_dut.u_notch1.zmag_after
 # The notch stages' pipeline arrays are mapped to flops, because as memories
