@@ -20,6 +20,7 @@
 #define CPG_REGION_CHAN_CH  0x4000u
 #define CPG_REGION_LOOP_CH  0x6000u
 #define CPG_REGION_CORR_CH  0x7000u
+#define CPG_REGION_MIT      0x8000u
 
 #define CPG_TARGET_STRIDE   64u
 #define CPG_CHAN_CH_STRIDE  128u
@@ -71,7 +72,9 @@
 #define CPG_IRQ_ACQ_SAT          (1u << 17)
 #define CPG_IRQ_FE_STATS         (1u << 18)
 #define CPG_IRQ_RECORD           (1u << 19)  /* discriminator record written to ring 132 */
-#define CPG_IRQ_MASK             0x000FFFFFu
+#define CPG_IRQ_MIT_OVERLOAD     (1u << 20)  /* a blanker window of either band closed by force */
+#define CPG_IRQ_MIT_NOTCH        (1u << 21)  /* a notch stage of either band applied or removed */
+#define CPG_IRQ_MASK             0x003FFFFFu
 
 /* Ring ids; NT is 26 in the L1 build and 38 in the L1/L5 build */
 #define CPG_RING_PRED(t)         (t)
@@ -202,6 +205,8 @@
 #define CPG_FE_STATS_CTRL_EN              0x00000001u
 #define CPG_FE_STATS_CTRL_LOG2_SHIFT      8
 #define CPG_FE_STATS_CTRL_LOG2_MASK       0x00001F00u
+#define CPG_FE_STATS_CTRL_SOURCE_L1       0x00010000u  /* statistics of the chain's output codes */
+#define CPG_FE_STATS_CTRL_SOURCE_L5       0x00020000u
 #define CPG_FE_STATS_LOG2_MIN             12u
 #define CPG_FE_STATS_LOG2_MAX             24u
 #define CPG_FE_STATS_HELD_L1              0x00000001u
@@ -223,6 +228,88 @@
 #define CPG_FE_STATS_SUM_IQ_HI     0x28u
 #define CPG_FE_STATS_HIST_I(j)     (0x40u + 4u * (j))
 #define CPG_FE_STATS_HIST_Q(j)     (0x80u + 4u * (j))
+
+/* Mitigation chain of band b (0 L1, 1 L5); the L5 block answers with an error in the L1 build */
+#define CPG_MIT_STRIDE             0x100u
+#define CPG_MIT(b)                 (CPG_REGION_MIT + CPG_MIT_STRIDE * (b))
+#define CPG_MIT_BLANK_CTRL         0x00u
+#define CPG_MIT_BLANK_THRESHOLD    0x04u
+#define CPG_MIT_BLANK_RUN          0x08u
+#define CPG_MIT_NOTCH_CTRL(n)      (0x10u + 0x10u * (n))  /* n = 0, 1 */
+#define CPG_MIT_NOTCH_Z(n)         (0x14u + 0x10u * (n))
+#define CPG_MIT_NOTCH_DETECT(n)    (0x18u + 0x10u * (n))
+#define CPG_MIT_REQUANT_CTRL       0x30u
+#define CPG_MIT_REQUANT_AUTO       0x34u
+#define CPG_MIT_APPLY              0x38u
+#define CPG_MIT_APPLY_STATUS       0x3Cu
+#define CPG_MIT_IN_FORCE(r)        (0x40u + (r))  /* r a staged offset, 0x00 to 0x34 */
+#define CPG_MIT_FORCE_BLOCK        0x78u
+#define CPG_MIT_BLANKED            0x80u
+#define CPG_MIT_PULSES             0x84u
+#define CPG_MIT_OVERLOADS          0x88u
+#define CPG_MIT_STATUS             0x8Cu
+#define CPG_MIT_NOTCH_STATE_Z(n)   (0x90u + 0x10u * (n))
+#define CPG_MIT_NOTCH_ZMAG(n)      (0x94u + 0x10u * (n))
+#define CPG_MIT_NOTCH_REFUSED(n)   (0x98u + 0x10u * (n))
+#define CPG_MIT_NOTCH_SAT(n)       (0x9Cu + 0x10u * (n))
+#define CPG_MIT_GAIN               0xB0u
+#define CPG_MIT_REQUANT_SAT        0xB4u
+
+#define CPG_MIT_BLANK_EN                  0x00000001u
+#define CPG_MIT_BLANK_PRE_SHIFT           8
+#define CPG_MIT_BLANK_PRE_MASK            0x00000F00u
+#define CPG_MIT_BLANK_POST_SHIFT          16
+#define CPG_MIT_BLANK_POST_MASK           0x03FF0000u
+#define CPG_MIT_THRESHOLD_MASK            0x000001FFu  /* level squared, 2 to 450 */
+#define CPG_MIT_THRESHOLD_MIN             2u
+#define CPG_MIT_THRESHOLD_MAX             450u
+#define CPG_MIT_MAX_RUN_SHIFT             0
+#define CPG_MIT_MAX_RUN_MASK              0x0000FFFFu
+#define CPG_MIT_RELEASE_SHIFT             16
+#define CPG_MIT_RELEASE_MASK              0xFFFF0000u
+#define CPG_MIT_NOTCH_MODE_SHIFT          0
+#define CPG_MIT_NOTCH_MODE_MASK           0x00000003u
+#define CPG_MIT_NOTCH_OFF                 0u
+#define CPG_MIT_NOTCH_ADAPT               1u
+#define CPG_MIT_NOTCH_FIXED               2u
+#define CPG_MIT_NOTCH_K_SHIFT             4
+#define CPG_MIT_NOTCH_K_MASK              0x000000F0u
+#define CPG_MIT_NOTCH_K_MIN               2u
+#define CPG_MIT_NOTCH_K_MAX               8u
+#define CPG_MIT_NOTCH_M_SHIFT             8
+#define CPG_MIT_NOTCH_M_MASK              0x00003F00u
+#define CPG_MIT_NOTCH_M_MIN               6u
+#define CPG_MIT_NOTCH_M_MAX               40u
+#define CPG_MIT_Z_RE_SHIFT                0
+#define CPG_MIT_Z_RE_MASK                 0x0000FFFFu  /* 2^-14, re^2 + im^2 at most 2^28 */
+#define CPG_MIT_Z_IM_SHIFT                16
+#define CPG_MIT_Z_IM_MASK                 0xFFFF0000u
+#define CPG_MIT_DETECT_ON_SHIFT           0
+#define CPG_MIT_DETECT_ON_MASK            0x0000FFFFu  /* 2^-16 of |z|^2 */
+#define CPG_MIT_DETECT_OFF_SHIFT          16
+#define CPG_MIT_DETECT_OFF_MASK           0xFFFF0000u  /* below DETECT_ON */
+#define CPG_MIT_REQUANT_AUTO_EN           0x00000001u
+#define CPG_MIT_REQUANT_GAIN_SHIFT        4
+#define CPG_MIT_REQUANT_GAIN_MASK         0x0000FFF0u  /* 2^-8, 1 to 4095 */
+#define CPG_MIT_TARGET_SHIFT              0
+#define CPG_MIT_TARGET_MASK               0x000000FFu  /* 2^-3 */
+#define CPG_MIT_MIN_SHIFT                 16
+#define CPG_MIT_MIN_MASK                  0x0FFF0000u  /* 0 to 2048 */
+#define CPG_MIT_MIN_MAX                   2048u
+#define CPG_MIT_APPLY_PENDING             0x00000001u
+#define CPG_MIT_APPLY_REFUSED             0x00000002u
+#define CPG_MIT_APPLY_CANCELLED           0x00000004u
+#define CPG_MIT_APPLY_FORCED              0x00000008u
+#define CPG_MIT_STATUS_APPLIED0           0x00000001u
+#define CPG_MIT_STATUS_APPLIED1           0x00000002u
+#define CPG_MIT_STATUS_OPEN               0x00000004u
+#define CPG_MIT_STATUS_HOLD               0x00000008u
+#define CPG_MIT_STATE_Z_RE_MASK           0x0000FFFFu  /* 2^-14 */
+#define CPG_MIT_STATE_Z_IM_SHIFT          16
+#define CPG_MIT_STATE_Z_IM_MASK           0xFFFF0000u
+#define CPG_MIT_GAIN_MASK                 0x00000FFFu  /* MIT_GAIN, 2^-8 */
+#define CPG_MIT_L1_BLOCK_LOG2             11u  /* block b of L1 is counts b * 2048 on */
+#define CPG_MIT_L5_BLOCK_LOG2             10u
 
 /* Correlator */
 #define CPG_CORR_OVERRUN_COUNT     (CPG_REGION_CORR + 0x00u)

@@ -117,7 +117,7 @@ module cpg_bus_axil (
         target = TGT_UNIT;
         client_select[`CPG_RC_TIME] = 1'b1;
       end
-      8'h02, 8'b0000_101?: begin
+      8'h02, 8'b0000_101?, 8'b1000_000?: begin
         target = TGT_UNIT;
         client_select[`CPG_RC_FE] = 1'b1;
       end

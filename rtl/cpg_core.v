@@ -7,6 +7,7 @@
 // table that another unit reads is served through a lookup port owned by its
 // single writer.
 `include "cpg_defs.vh"
+`include "cpg_fe_mit_defs.vh"
 
 module cpg_core #(
     parameter L5_EN = 0
@@ -204,6 +205,18 @@ module cpg_core #(
   wire                           epoch_valid;
   wire [       `CPG_EPOCH_W-1:0] epoch_data;
 
+  // block summaries of the mitigation chains, and the flags they give each epoch
+  wire                           l1_summary_valid;
+  wire [ `CPG_MIT_SUMMARY_W-1:0] l1_summary;
+  wire                           l5_summary_valid;
+  wire [ `CPG_MIT_SUMMARY_W-1:0] l5_summary;
+  wire                           l1_mit_valid;
+  wire [   `CPG_EPOCH_NUM_W-1:0] l1_mit_number;
+  wire [ `CPG_MIT_SUMMARY_W-1:0] l1_mit_flags;
+  wire                           l5_mit_valid;
+  wire [   `CPG_EPOCH_NUM_W-1:0] l5_mit_number;
+  wire [ `CPG_MIT_SUMMARY_W-1:0] l5_mit_flags;
+
   // segment lookups (lanes, then search slots)
   wire [               NSEG-1:0] seg_req_valid;
   wire [               NSEG-1:0] seg_req_ready;
@@ -398,86 +411,100 @@ module cpg_core #(
   cpg_fe #(
       .L5_EN(L5_EN)
   ) u_fe (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .fe_clk         (fe_clk),
-      .fe_rst_n       (fe_core_rst_n),
-      .l1_valid       (l1_valid),
-      .l1_i           (l1_i),
-      .l1_q           (l1_q),
-      .l5_valid       (l5_valid),
-      .l5_i           (l5_i),
-      .l5_q           (l5_q),
-      .pps            (pps),
-      .event_in       (event_in),
-      .reg_req_valid  (reg_req_valid[`CPG_RC_FE]),
-      .reg_req_write  (reg_req_write),
-      .reg_req_addr   (reg_req_addr),
-      .reg_req_wdata  (reg_req_wdata),
-      .reg_rsp_valid  (reg_rsp_valid[`CPG_RC_FE]),
-      .reg_rsp_rdata  (reg_rsp_rdata[`CPG_RC_FE*`CPG_REG_DATA_W+:`CPG_REG_DATA_W]),
-      .reg_rsp_error  (reg_rsp_error[`CPG_RC_FE]),
-      .irq_event      (irq_event_fe),
-      .l1_stream_valid(l1_stream_valid),
-      .l1_stream_index(l1_stream_index),
-      .l1_stream_i    (l1_stream_i),
-      .l1_stream_q    (l1_stream_q),
-      .l1_stream_ok   (l1_stream_ok),
-      .l5_stream_valid(l5_stream_valid),
-      .l5_stream_index(l5_stream_index),
-      .l5_stream_i    (l5_stream_i),
-      .l5_stream_q    (l5_stream_q),
-      .l5_stream_ok   (l5_stream_ok),
-      .count_valid    (count_valid),
-      .count          (count),
-      .fe_restart     (fe_restart),
-      .pps_req_valid  (pps_req_valid),
-      .pps_req_ready  (pps_req_ready),
-      .pps_req_count  (pps_req_count),
-      .pps_req_width  (pps_req_width),
-      .pps_done_valid (pps_done_valid),
-      .pps_done_late  (pps_done_late),
-      .event_valid    (event_valid),
-      .event_count    (event_count)
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .fe_clk          (fe_clk),
+      .fe_rst_n        (fe_core_rst_n),
+      .l1_valid        (l1_valid),
+      .l1_i            (l1_i),
+      .l1_q            (l1_q),
+      .l5_valid        (l5_valid),
+      .l5_i            (l5_i),
+      .l5_q            (l5_q),
+      .pps             (pps),
+      .event_in        (event_in),
+      .reg_req_valid   (reg_req_valid[`CPG_RC_FE]),
+      .reg_req_write   (reg_req_write),
+      .reg_req_addr    (reg_req_addr),
+      .reg_req_wdata   (reg_req_wdata),
+      .reg_rsp_valid   (reg_rsp_valid[`CPG_RC_FE]),
+      .reg_rsp_rdata   (reg_rsp_rdata[`CPG_RC_FE*`CPG_REG_DATA_W+:`CPG_REG_DATA_W]),
+      .reg_rsp_error   (reg_rsp_error[`CPG_RC_FE]),
+      .irq_event       (irq_event_fe),
+      .l1_stream_valid (l1_stream_valid),
+      .l1_stream_index (l1_stream_index),
+      .l1_stream_i     (l1_stream_i),
+      .l1_stream_q     (l1_stream_q),
+      .l1_stream_ok    (l1_stream_ok),
+      .l5_stream_valid (l5_stream_valid),
+      .l5_stream_index (l5_stream_index),
+      .l5_stream_i     (l5_stream_i),
+      .l5_stream_q     (l5_stream_q),
+      .l5_stream_ok    (l5_stream_ok),
+      .count_valid     (count_valid),
+      .count           (count),
+      .fe_restart      (fe_restart),
+      .l1_summary_valid(l1_summary_valid),
+      .l1_summary      (l1_summary),
+      .l5_summary_valid(l5_summary_valid),
+      .l5_summary      (l5_summary),
+      .pps_req_valid   (pps_req_valid),
+      .pps_req_ready   (pps_req_ready),
+      .pps_req_count   (pps_req_count),
+      .pps_req_width   (pps_req_width),
+      .pps_done_valid  (pps_done_valid),
+      .pps_done_late   (pps_done_late),
+      .event_valid     (event_valid),
+      .event_count     (event_count)
   );
 
   // time base
   cpg_time #(
       .L5_EN(L5_EN)
   ) u_time (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .reg_req_valid  (reg_req_valid[`CPG_RC_TIME]),
-      .reg_req_write  (reg_req_write),
-      .reg_req_addr   (reg_req_addr),
-      .reg_req_wdata  (reg_req_wdata),
-      .reg_rsp_valid  (reg_rsp_valid[`CPG_RC_TIME]),
-      .reg_rsp_rdata  (reg_rsp_rdata[`CPG_RC_TIME*`CPG_REG_DATA_W+:`CPG_REG_DATA_W]),
-      .reg_rsp_error  (reg_rsp_error[`CPG_RC_TIME]),
-      .irq_event      (irq_event_time),
-      .l1_stream_valid(l1_stream_valid),
-      .l1_stream_index(l1_stream_index),
-      .l5_stream_valid(l5_stream_valid),
-      .l5_stream_index(l5_stream_index),
-      .count_valid    (count_valid),
-      .count          (count),
-      .fe_restart     (fe_restart),
-      .time_break     (time_break),
-      .l1_epoch_index (l1_epoch_index),
-      .l1_epoch_number(l1_epoch_number),
-      .l5_epoch_index (l5_epoch_index),
-      .l5_epoch_number(l5_epoch_number),
-      .epoch_enable   (epoch_enable),
-      .epoch_valid    (epoch_valid),
-      .epoch_data     (epoch_data),
-      .pps_req_valid  (pps_req_valid),
-      .pps_req_ready  (pps_req_ready),
-      .pps_req_count  (pps_req_count),
-      .pps_req_width  (pps_req_width),
-      .pps_done_valid (pps_done_valid),
-      .pps_done_late  (pps_done_late),
-      .event_valid    (event_valid),
-      .event_count    (event_count)
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .reg_req_valid   (reg_req_valid[`CPG_RC_TIME]),
+      .reg_req_write   (reg_req_write),
+      .reg_req_addr    (reg_req_addr),
+      .reg_req_wdata   (reg_req_wdata),
+      .reg_rsp_valid   (reg_rsp_valid[`CPG_RC_TIME]),
+      .reg_rsp_rdata   (reg_rsp_rdata[`CPG_RC_TIME*`CPG_REG_DATA_W+:`CPG_REG_DATA_W]),
+      .reg_rsp_error   (reg_rsp_error[`CPG_RC_TIME]),
+      .irq_event       (irq_event_time),
+      .l1_stream_valid (l1_stream_valid),
+      .l1_stream_index (l1_stream_index),
+      .l5_stream_valid (l5_stream_valid),
+      .l5_stream_index (l5_stream_index),
+      .count_valid     (count_valid),
+      .count           (count),
+      .fe_restart      (fe_restart),
+      .time_break      (time_break),
+      .l1_summary_valid(l1_summary_valid),
+      .l1_summary      (l1_summary),
+      .l5_summary_valid(l5_summary_valid),
+      .l5_summary      (l5_summary),
+      .l1_epoch_index  (l1_epoch_index),
+      .l1_epoch_number (l1_epoch_number),
+      .l5_epoch_index  (l5_epoch_index),
+      .l5_epoch_number (l5_epoch_number),
+      .epoch_enable    (epoch_enable),
+      .epoch_valid     (epoch_valid),
+      .epoch_data      (epoch_data),
+      .l1_mit_valid    (l1_mit_valid),
+      .l1_mit_number   (l1_mit_number),
+      .l1_mit_flags    (l1_mit_flags),
+      .l5_mit_valid    (l5_mit_valid),
+      .l5_mit_number   (l5_mit_number),
+      .l5_mit_flags    (l5_mit_flags),
+      .pps_req_valid   (pps_req_valid),
+      .pps_req_ready   (pps_req_ready),
+      .pps_req_count   (pps_req_count),
+      .pps_req_width   (pps_req_width),
+      .pps_done_valid  (pps_done_valid),
+      .pps_done_late   (pps_done_late),
+      .event_valid     (event_valid),
+      .event_count     (event_count)
   );
 
   // prediction segments
@@ -774,6 +801,12 @@ module cpg_core #(
       .time_break     (time_break),
       .epoch_valid    (epoch_valid),
       .epoch_data     (epoch_data),
+      .l1_mit_valid   (l1_mit_valid),
+      .l1_mit_number  (l1_mit_number),
+      .l1_mit_flags   (l1_mit_flags),
+      .l5_mit_valid   (l5_mit_valid),
+      .l5_mit_number  (l5_mit_number),
+      .l5_mit_flags   (l5_mit_flags),
       .snap_valid     (snap_valid),
       .snap_ready     (snap_ready),
       .snap_data      (snap_data),

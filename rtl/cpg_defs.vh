@@ -243,12 +243,15 @@
 // ---------------------------------------------------------------------------
 // Epoch mark (time to meas)
 // ---------------------------------------------------------------------------
-`define CPG_EPOCH_W 192
+`define CPG_EPOCH_W 200
 `define CPG_EPOCH_NUMBER 31:0
 `define CPG_EPOCH_COUNT 95:32
 `define CPG_EPOCH_SEC 127:96
 `define CPG_EPOCH_SUB 185:128
 `define CPG_EPOCH_FLAGS 191:186
+`define CPG_EPOCH_MIT 199:192
+`define CPG_EPOCH_MIT_L1 195:192
+`define CPG_EPOCH_MIT_L5 199:196
 // epoch flag bits (within CPG_EPOCH_FLAGS)
 `define CPG_EFLAG_TIME_VALID 0
 `define CPG_EFLAG_FIRST 1
@@ -261,7 +264,7 @@
 `define CPG_REG_DATA_W 32
 
 // interrupt status bits
-`define CPG_IRQ_W 20
+`define CPG_IRQ_W 22
 `define CPG_IRQ_TIME_BREAK 0
 `define CPG_IRQ_FE_LOSS 1
 `define CPG_IRQ_LANE_OVERRUN 2
@@ -281,6 +284,8 @@
 `define CPG_IRQ_STEER 16
 `define CPG_IRQ_ACQ_SAT 17
 `define CPG_IRQ_FE_STATS 18
+`define CPG_IRQ_MIT_OVERLOAD 20
+`define CPG_IRQ_MIT_NOTCH 21
 
 // register regions (byte addresses)
 `define CPG_REGION_GLOBAL 16'h0000

@@ -146,8 +146,59 @@
 `define CPG_FE_STATS_SOURCE_L1 16
 `define CPG_FE_STATS_SOURCE_L5 17
 
-// interrupts
-`define CPG_IRQ_MIT_OVERLOAD 20
-`define CPG_IRQ_MIT_NOTCH 21
+// pulse blanker latency and window states
+`define CPG_MIT_BLANK_LATENCY 2
+`define CPG_MIT_BLANK_STATE_W 2
+`define CPG_MIT_BLANK_CLOSED 2'd0
+`define CPG_MIT_BLANK_OPEN 2'd1
+`define CPG_MIT_BLANK_HOLD 2'd2
+
+// register block: word index of the staged set, write masks of its fields
+`define CPG_MIT_WORD_W 4
+`define CPG_MIT_WORDS 14
+`define CPG_MIT_MASK_BLANK_CTRL 32'h03ff_0f01
+`define CPG_MIT_MASK_THRESHOLD 32'h0000_01ff
+`define CPG_MIT_MASK_NOTCH_CTRL 32'h0000_3ff3
+`define CPG_MIT_MASK_REQUANT_CTRL 32'h0000_fff1
+`define CPG_MIT_MASK_REQUANT_AUTO 32'h0fff_00ff
+`define CPG_MIT_MODE_REFUSED 2'd3
+`define CPG_MIT_ZP_LIMIT 32'h1000_0000
+`define CPG_MIT_STATE_Z_W 16
+`define CPG_MIT_ZMAG_SHIFT 14
+`define CPG_MIT_PACE_W 3
+
+// requantizer latency and block sums (8 S - TARGET n over one L1 block)
+`define CPG_MIT_REQUANT_LATENCY 3
+`define CPG_MIT_REQ_COUNT_W 12
+`define CPG_MIT_REQ_DIFF_W 20
+`define CPG_MIT_REQ_SAT_W 2
+
+// chain latency from the count that pushes an entry out of the delay line
+`define CPG_MIT_CHAIN_LATENCY (`CPG_MIT_BLANK_LATENCY + 2 * `CPG_MIT_NOTCH_LATENCY + `CPG_MIT_REQUANT_LATENCY + 1)
+
+// chain sideband: the count's flags, then its raw codes, overload mark and
+// stage applied states after the blanker, with the caller's bits on top
+`define CPG_MIT_SB_RESTART 0
+`define CPG_MIT_SB_SWITCH 1
+`define CPG_MIT_SB_BLOCK_START 2
+`define CPG_MIT_SB_BLOCK_END 3
+`define CPG_MIT_SB_FLAGS_W 4
+`define CPG_MIT_SB_RAW_I 7:4
+`define CPG_MIT_SB_RAW_Q 11:8
+`define CPG_MIT_SB_OVERLOAD 12
+`define CPG_MIT_SB_APPLIED0 13
+`define CPG_MIT_SB_APPLIED1 14
+`define CPG_MIT_SB_STAGE_W 15
+
+// notch stage latencies, of out_* and of the state outputs (applied, z,
+// zmag), and its internal widths
+`define CPG_MIT_NOTCH_LATENCY 11
+`define CPG_MIT_NOTCH_STATE_LATENCY 6
+`define CPG_MIT_NOTCH_SUM_W 49
+`define CPG_MIT_NOTCH_ZC_W 43
+`define CPG_MIT_NOTCH_SQUARE_W 45
+`define CPG_MIT_NOTCH_SAT_W 3
+`define CPG_MIT_NOTCH_SHIFT_W 4
+`define CPG_MIT_NOTCH_M_OFFSET 6
 
 `endif

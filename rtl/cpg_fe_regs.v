@@ -1,6 +1,7 @@
 // FE registers and loss counters
 `include "cpg_defs.vh"
 `include "cpg_fe_defs.vh"
+`include "cpg_fe_mit_defs.vh"
 
 module cpg_fe_regs #(
     parameter L5_EN = 0
@@ -32,6 +33,7 @@ module cpg_fe_regs #(
     // statistics control and status
     output                            stats_enable,
     output [`CPG_FE_STATS_LOG2_W-1:0] stats_log2,
+    output [ `CPG_FE_STATS_BANDS-1:0] stats_source,
     output                            stats_restart,
     output [ `CPG_FE_STATS_BANDS-1:0] stats_release,
     input  [ `CPG_FE_STATS_BANDS-1:0] stats_held,
@@ -47,6 +49,7 @@ module cpg_fe_regs #(
   reg  [                    31:0] count_hi_reg;
   reg                             stats_enable_reg;
   reg  [`CPG_FE_STATS_LOG2_W-1:0] stats_log2_reg;
+  reg  [ `CPG_FE_STATS_BANDS-1:0] stats_source_reg;
 
   reg                             rsp_valid_reg;
   reg  [                    31:0] rsp_rdata_reg;
@@ -63,11 +66,13 @@ module cpg_fe_regs #(
   wire                            write_log2_ok;
   wire                            write_stats_ctrl;
   wire                            write_stats_held;
+  wire [ `CPG_FE_STATS_BANDS-1:0] write_source;
 
   // The caller decodes the region, and the writable fields are narrow
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                     7:0] unused_region = reg_req_addr[15:8];
-  wire [                    18:0] unused_wdata_high = reg_req_wdata[31:13];
+  wire [                    13:0] unused_wdata_high = reg_req_wdata[31:18];
+  wire [                     2:0] unused_wdata_middle = reg_req_wdata[15:13];
   wire [                     5:0] unused_wdata_low = reg_req_wdata[7:2];
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -130,6 +135,10 @@ module cpg_fe_regs #(
   assign write_log2_ok = (write_log2 >= `CPG_FE_STATS_LOG2_MIN) &
       (write_log2 <= `CPG_FE_STATS_LOG2_MAX);
 
+  // The L5 source bit of the L1 build reads 0 and ignores writes
+  assign write_source[0] = reg_req_wdata[`CPG_FE_STATS_SOURCE_L1];
+  assign write_source[1] = (L5_EN != 0) & reg_req_wdata[`CPG_FE_STATS_SOURCE_L5];
+
   always @(*) begin
     read_data = 32'd0;
     mapped    = 1'b1;
@@ -153,6 +162,8 @@ module cpg_fe_regs #(
       `CPG_FE_R_STATS_CTRL: begin
         read_data[`CPG_FE_STATS_EN] = stats_enable_reg;
         read_data[`CPG_FE_STATS_LOG2] = stats_log2_reg;
+        read_data[`CPG_FE_STATS_SOURCE_L1] = stats_source_reg[0];
+        read_data[`CPG_FE_STATS_SOURCE_L5] = stats_source_reg[1];
         writable = write_log2_ok;
       end
       `CPG_FE_R_STATS_HELD: begin
@@ -177,6 +188,7 @@ module cpg_fe_regs #(
       capture_enable_reg <= 1'b0;
       stats_enable_reg   <= 1'b0;
       stats_log2_reg     <= `CPG_FE_STATS_LOG2_RESET;
+      stats_source_reg   <= {`CPG_FE_STATS_BANDS{1'b0}};
       count_hi_reg       <= 32'd0;
       rsp_valid_reg      <= 1'b0;
       rsp_rdata_reg      <= 32'd0;
@@ -192,6 +204,7 @@ module cpg_fe_regs #(
         if (write_stats_ctrl) begin
           stats_enable_reg <= reg_req_wdata[`CPG_FE_STATS_EN];
           stats_log2_reg   <= write_log2;
+          stats_source_reg <= write_source;
         end
         if (!reg_req_write & (offset == `CPG_FE_R_COUNT_LO)) begin
           count_hi_reg <= count[63:32];
@@ -206,6 +219,7 @@ module cpg_fe_regs #(
   assign capture_enable = capture_enable_reg;
   assign stats_enable = stats_enable_reg;
   assign stats_log2 = stats_log2_reg;
+  assign stats_source = stats_source_reg;
   assign stats_restart = write_stats_ctrl;
   assign stats_release = {`CPG_FE_STATS_BANDS{write_stats_held}} & reg_req_wdata[`CPG_FE_STATS_BANDS-1:0];
 

@@ -1,12 +1,12 @@
-// Core-side stream builder.
+// Core-side stream builder after the mitigation chain.
 //
-// We read crossing entries into a holding register and compare each entry's
-// count with the count we expect next. A higher count is a gap, which we fill
-// with missing samples at one per cycle before the entry, so every count leaves
-// exactly once. Each count then yields an L5 sample at once and, on its odd
-// half, an L1 pair sum.
+// Each count that leaves the chain yields an L5 sample at once and, on its odd
+// half, an L1 pair sum. A blanked sample enters both as level 0 and still
+// counts as present. The statistics get their own copy of each band sample,
+// from the raw or the mitigated codes as FE_STATS_CTRL selects.
 `include "cpg_defs.vh"
 `include "cpg_fe_defs.vh"
+`include "cpg_fe_mit_defs.vh"
 
 module cpg_fe_stream #(
     parameter L5_EN = 0
@@ -14,9 +14,29 @@ module cpg_fe_stream #(
     input clk,
     input rst_n,
 
-    input                        fifo_valid,
-    output                       fifo_ready,
-    input  [`CPG_FE_ENTRY_W-1:0] fifo_data,
+    // counts leaving the chain
+    input                          s_valid,
+    input [      `CPG_COUNT_W-1:0] s_count,
+    input                          s_restart,
+    input                          s_l1_present,
+    input                          s_l1_blanked,
+    input [  `CPG_FE_SAMPLE_W-1:0] s_l1_i,
+    input [  `CPG_FE_SAMPLE_W-1:0] s_l1_q,
+    input [  `CPG_FE_SAMPLE_W-1:0] s_l1_raw_i,
+    input [  `CPG_FE_SAMPLE_W-1:0] s_l1_raw_q,
+    input                          s_l5_present,
+    input                          s_l5_blanked,
+    input [  `CPG_FE_SAMPLE_W-1:0] s_l5_i,
+    input [  `CPG_FE_SAMPLE_W-1:0] s_l5_q,
+    input [  `CPG_FE_SAMPLE_W-1:0] s_l5_raw_i,
+    input [  `CPG_FE_SAMPLE_W-1:0] s_l5_raw_q,
+    input                          s_l1_summary_valid,
+    input [`CPG_MIT_SUMMARY_W-1:0] s_l1_summary,
+    input                          s_l5_summary_valid,
+    input [`CPG_MIT_SUMMARY_W-1:0] s_l5_summary,
+
+    // statistics source per band, 1 for the chain's output
+    input [`CPG_FE_STATS_BANDS-1:0] stats_source,
 
     output                        l1_stream_valid,
     output [    `CPG_INDEX_W-1:0] l1_stream_index,
@@ -29,141 +49,121 @@ module cpg_fe_stream #(
     output [`CPG_L5_SAMPLE_W-1:0] l5_stream_q,
     output                        l5_stream_ok,
 
-    // L1 level of each count, for the statistics
+    // level of each count, for the statistics
     output                        l1_band_ok,
     output [`CPG_L5_SAMPLE_W-1:0] l1_band_i,
     output [`CPG_L5_SAMPLE_W-1:0] l1_band_q,
+    output                        l5_band_ok,
+    output [`CPG_L5_SAMPLE_W-1:0] l5_band_i,
+    output [`CPG_L5_SAMPLE_W-1:0] l5_band_q,
+
+    output                          l1_summary_valid,
+    output [`CPG_MIT_SUMMARY_W-1:0] l1_summary,
+    output                          l5_summary_valid,
+    output [`CPG_MIT_SUMMARY_W-1:0] l5_summary,
 
     output                    count_valid,
     output [`CPG_COUNT_W-1:0] count,
     output                    count_known,
-    output                    fe_restart,
-
-    output missing_l1,
-    output missing_l5,
-    output gap_fill
+    output                    fe_restart
 );
 
   localparam LW = `CPG_L5_SAMPLE_W;
   localparam PW = `CPG_L1_SAMPLE_W;
-
-  // holding register
-  reg                        hold_valid_reg;
-  reg  [`CPG_FE_ENTRY_W-1:0] hold_reg;
-
-  // expected count
-  reg                        known_reg;
-  reg  [   `CPG_COUNT_W-1:0] expected_reg;
-  reg                        last_valid_reg;
+  localparam SW = `CPG_MIT_SUMMARY_W;
 
   // band sample stage
-  reg                        band_valid_reg;
-  reg  [   `CPG_COUNT_W-1:0] band_count_reg;
-  reg                        band_restart_reg;
-  reg                        band_l1_ok_reg;
-  reg  [             LW-1:0] band_l1_i_reg;
-  reg  [             LW-1:0] band_l1_q_reg;
-  reg                        band_l5_ok_reg;
-  reg  [             LW-1:0] band_l5_i_reg;
-  reg  [             LW-1:0] band_l5_q_reg;
-  reg                        missing_l1_reg;
-  reg                        missing_l5_reg;
-  reg                        gap_fill_reg;
+  reg                     band_valid_reg;
+  reg  [`CPG_COUNT_W-1:0] band_count_reg;
+  reg                     band_restart_reg;
+  reg                     band_l1_ok_reg;
+  reg  [          LW-1:0] band_l1_i_reg;
+  reg  [          LW-1:0] band_l1_q_reg;
+  reg                     band_l5_ok_reg;
+  reg  [          LW-1:0] band_l5_i_reg;
+  reg  [          LW-1:0] band_l5_q_reg;
+  reg                     stat_l1_ok_reg;
+  reg  [          LW-1:0] stat_l1_i_reg;
+  reg  [          LW-1:0] stat_l1_q_reg;
+  reg                     stat_l5_ok_reg;
+  reg  [          LW-1:0] stat_l5_i_reg;
+  reg  [          LW-1:0] stat_l5_q_reg;
+  reg                     l1_summary_valid_reg;
+  reg  [          SW-1:0] l1_summary_reg;
+  reg                     l5_summary_valid_reg;
+  reg  [          SW-1:0] l5_summary_reg;
+  reg                     last_valid_reg;
 
   // L1 pairing
-  reg                        half_valid_reg;
-  reg                        half_ok_reg;
-  reg  [             LW-1:0] half_i_reg;
-  reg  [             LW-1:0] half_q_reg;
-  reg                        l1_valid_reg;
-  reg  [   `CPG_INDEX_W-1:0] l1_index_reg;
-  reg                        l1_ok_reg;
-  reg  [             PW-1:0] l1_i_reg;
-  reg  [             PW-1:0] l1_q_reg;
+  reg                     half_valid_reg;
+  reg                     half_ok_reg;
+  reg  [          LW-1:0] half_i_reg;
+  reg  [          LW-1:0] half_q_reg;
+  reg                     l1_valid_reg;
+  reg  [`CPG_INDEX_W-1:0] l1_index_reg;
+  reg                     l1_ok_reg;
+  reg  [          PW-1:0] l1_i_reg;
+  reg  [          PW-1:0] l1_q_reg;
 
-  wire [   `CPG_COUNT_W-1:0] hold_count;
-  wire                       hold_restart;
-  wire                       hold_l1_valid;
-  wire                       hold_l5_valid;
-  wire                       take;
-  wire                       fill;
-  wire                       pair_ok;
-  wire [             PW-1:0] pair_i;
-  wire [             PW-1:0] pair_q;
+  wire                    l1_level_on;
+  wire                    l5_level_on;
+  wire                    l1_stat_ok;
+  wire                    l5_stat_ok;
+  wire [          LW-1:0] l1_stat_i;
+  wire [          LW-1:0] l1_stat_q;
+  wire [          LW-1:0] l5_stat_i;
+  wire [          LW-1:0] l5_stat_q;
+  wire                    pair_ok;
+  wire [          PW-1:0] pair_i;
+  wire [          PW-1:0] pair_q;
 
-  assign hold_count = hold_reg[`CPG_FE_E_COUNT];
-  assign hold_restart = hold_reg[`CPG_FE_E_RESTART];
-  assign hold_l1_valid = hold_reg[`CPG_FE_E_L1_VALID];
-  assign hold_l5_valid = (L5_EN != 0) & hold_reg[`CPG_FE_E_L5_VALID];
+  // A blanked sample keeps ok but carries no level
+  assign l1_level_on = s_l1_present & !s_l1_blanked;
+  assign l5_level_on = (L5_EN != 0) & s_l5_present & !s_l5_blanked;
 
-  // A restart entry or the first entry after our own reset sets the count.
-  // Counts only ever increase between restarts, so inequality means a gap.
-  assign take = hold_valid_reg & (!known_reg | hold_restart | (hold_count == expected_reg));
-  assign fill = hold_valid_reg & !take;
-
-  assign fifo_ready = !hold_valid_reg | take;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid_reg <= 1'b0;
-    end else if (fifo_ready) begin
-      hold_valid_reg <= fifo_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fifo_ready & fifo_valid) begin
-      hold_reg <= fifo_data;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      known_reg <= 1'b0;
-    end else if (take) begin
-      known_reg <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (take) begin
-      expected_reg <= hold_count + 1'b1;
-    end else if (fill) begin
-      expected_reg <= expected_reg + 1'b1;
-    end
-  end
+  // With the chain as source a blanked sample is missing
+  assign l1_stat_ok  = stats_source[0] ? l1_level_on : s_l1_present;
+  assign l1_stat_i   = stats_source[0] ? {s_l1_i, 1'b1} : {s_l1_raw_i, 1'b1};
+  assign l1_stat_q   = stats_source[0] ? {s_l1_q, 1'b1} : {s_l1_raw_q, 1'b1};
+  assign l5_stat_ok  = (L5_EN != 0) & (stats_source[1] ? l5_level_on : s_l5_present);
+  assign l5_stat_i   = stats_source[1] ? {s_l5_i, 1'b1} : {s_l5_raw_i, 1'b1};
+  assign l5_stat_q   = stats_source[1] ? {s_l5_q, 1'b1} : {s_l5_raw_q, 1'b1};
 
   // one band sample per count
   always @(posedge clk) begin
     if (!rst_n) begin
-      band_valid_reg   <= 1'b0;
-      band_count_reg   <= {`CPG_COUNT_W{1'b0}};
-      band_restart_reg <= 1'b0;
-      missing_l1_reg   <= 1'b0;
-      missing_l5_reg   <= 1'b0;
-      gap_fill_reg     <= 1'b0;
+      band_valid_reg       <= 1'b0;
+      band_count_reg       <= {`CPG_COUNT_W{1'b0}};
+      band_restart_reg     <= 1'b0;
+      l1_summary_valid_reg <= 1'b0;
+      l5_summary_valid_reg <= 1'b0;
     end else begin
-      band_valid_reg   <= take | fill;
-      band_restart_reg <= take & hold_restart & known_reg;
-      missing_l1_reg   <= take & !hold_l1_valid;
-      missing_l5_reg   <= take & (L5_EN != 0) & !hold_l5_valid;
-      gap_fill_reg     <= fill;
-      if (take) begin
-        band_count_reg <= hold_count;
-      end else if (fill) begin
-        band_count_reg <= expected_reg;
+      band_valid_reg       <= s_valid;
+      band_restart_reg     <= s_valid & s_restart;
+      l1_summary_valid_reg <= s_valid & s_l1_summary_valid;
+      l5_summary_valid_reg <= s_valid & (L5_EN != 0) & s_l5_summary_valid;
+      if (s_valid) begin
+        band_count_reg <= s_count;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (take | fill) begin
-      band_l1_ok_reg <= take & hold_l1_valid;
-      band_l5_ok_reg <= take & hold_l5_valid;
-      band_l1_i_reg  <= (take & hold_l1_valid) ? {hold_reg[`CPG_FE_E_L1_I], 1'b1} : {LW{1'b0}};
-      band_l1_q_reg  <= (take & hold_l1_valid) ? {hold_reg[`CPG_FE_E_L1_Q], 1'b1} : {LW{1'b0}};
-      band_l5_i_reg  <= (take & hold_l5_valid) ? {hold_reg[`CPG_FE_E_L5_I], 1'b1} : {LW{1'b0}};
-      band_l5_q_reg  <= (take & hold_l5_valid) ? {hold_reg[`CPG_FE_E_L5_Q], 1'b1} : {LW{1'b0}};
+    if (s_valid) begin
+      band_l1_ok_reg <= s_l1_present;
+      band_l5_ok_reg <= (L5_EN != 0) & s_l5_present;
+      band_l1_i_reg  <= l1_level_on ? {s_l1_i, 1'b1} : {LW{1'b0}};
+      band_l1_q_reg  <= l1_level_on ? {s_l1_q, 1'b1} : {LW{1'b0}};
+      band_l5_i_reg  <= l5_level_on ? {s_l5_i, 1'b1} : {LW{1'b0}};
+      band_l5_q_reg  <= l5_level_on ? {s_l5_q, 1'b1} : {LW{1'b0}};
+      stat_l1_ok_reg <= l1_stat_ok;
+      stat_l1_i_reg  <= l1_stat_ok ? l1_stat_i : {LW{1'b0}};
+      stat_l1_q_reg  <= l1_stat_ok ? l1_stat_q : {LW{1'b0}};
+      stat_l5_ok_reg <= l5_stat_ok;
+      stat_l5_i_reg  <= l5_stat_ok ? l5_stat_i : {LW{1'b0}};
+      stat_l5_q_reg  <= l5_stat_ok ? l5_stat_q : {LW{1'b0}};
+      l1_summary_reg <= s_l1_summary;
+      l5_summary_reg <= s_l5_summary;
     end
   end
 
@@ -236,16 +236,21 @@ module cpg_fe_stream #(
     end
   endgenerate
 
-  assign l1_band_ok  = band_l1_ok_reg;
-  assign l1_band_i   = band_l1_i_reg;
-  assign l1_band_q   = band_l1_q_reg;
+  assign l1_band_ok       = stat_l1_ok_reg;
+  assign l1_band_i        = stat_l1_i_reg;
+  assign l1_band_q        = stat_l1_q_reg;
+  assign l5_band_ok       = stat_l5_ok_reg;
+  assign l5_band_i        = stat_l5_i_reg;
+  assign l5_band_q        = stat_l5_q_reg;
 
-  assign count_valid = band_valid_reg;
-  assign count       = band_count_reg;
-  assign count_known = last_valid_reg;
-  assign fe_restart  = band_valid_reg & band_restart_reg;
-  assign missing_l1  = missing_l1_reg;
-  assign missing_l5  = missing_l5_reg;
-  assign gap_fill    = gap_fill_reg;
+  assign l1_summary_valid = l1_summary_valid_reg;
+  assign l1_summary       = l1_summary_reg;
+  assign l5_summary_valid = l5_summary_valid_reg;
+  assign l5_summary       = l5_summary_reg;
+
+  assign count_valid      = band_valid_reg;
+  assign count            = band_count_reg;
+  assign count_known      = last_valid_reg;
+  assign fe_restart       = band_valid_reg & band_restart_reg;
 
 endmodule

@@ -47,6 +47,14 @@ cpg_fe_stats.v
 cpg_fe_stats_acc.v
 cpg_fe_stats_band.v
 cpg_fe_stream.v
+cpg_fe_stream_fill.v
+cpg_fe_mit.v
+cpg_fe_mit_regs.v
+cpg_fe_chain.v
+cpg_fe_blank.v
+cpg_fe_notch.v
+cpg_fe_notch_mult.v
+cpg_fe_requant.v
 cpg_fifo_async.v
 cpg_fifo_sync.v
 cpg_gen.v
@@ -91,6 +99,7 @@ cpg_sync.v
 cpg_time.v
 cpg_time_change.v
 cpg_time_epoch.v
+cpg_time_mit.v
 cpg_time_event.v
 cpg_time_integ.v
 cpg_time_pps.v

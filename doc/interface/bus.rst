@@ -47,8 +47,13 @@ ignored, so every access is taken as a word access.
      - loop, per channel (64 bytes each)
    * - ``0x7000`` to ``0x7FFF``
      - corr, per channel (32 bytes each)
-   * - ``0x8000`` to ``0xFFFF``
+   * - ``0x8000`` to ``0x81FF``
+     - fe, mitigation registers (L1 at ``0x8000``, L5 at ``0x8100``)
+   * - ``0x8200`` to ``0xFFFF``
      - unmapped, SLVERR from the bus
+
+The bus forwards the whole mitigation range in both builds. In the L1 build
+the fe unit answers every access to the L5 half with an error.
 
 AXI4-Lite slave
 ---------------
@@ -139,7 +144,7 @@ Global registers
      - stopped rings, bit ``r % 32`` of ``RING_ERROR(r / 32)`` for ring ``r``
 
 Every other offset in ``0x000`` to ``0x0FF`` is unmapped. The interrupt
-registers use bits 19:0 and read zero above.
+registers use bits 21:0 and read zero above.
 
 .. list-table:: ``CONFIG``
    :header-rows: 1
@@ -186,44 +191,48 @@ numbers are:
      - Name
    * - 0
      - ``TIME_BREAK``
-     - 10
-     - ``SEARCH_DONE``
-   * - 1
-     - ``FE_LOSS``
      - 11
      - ``SEARCH_ERROR``
-   * - 2
-     - ``LANE_OVERRUN``
+   * - 1
+     - ``FE_LOSS``
      - 12
      - ``CHAN_STATE``
-   * - 3
-     - ``LATE_CORR``
+   * - 2
+     - ``LANE_OVERRUN``
      - 13
      - ``CHAN_CMD``
-   * - 4
-     - ``SEG_LATE``
+   * - 3
+     - ``LATE_CORR``
      - 14
      - ``PPS``
-   * - 5
-     - ``ASSIST_UNDERRUN``
+   * - 4
+     - ``SEG_LATE``
      - 15
      - ``EVENT``
-   * - 6
-     - ``WIPE_MISMATCH``
+   * - 5
+     - ``ASSIST_UNDERRUN``
      - 16
      - ``STEER``
-   * - 7
-     - ``RING_ERROR``
+   * - 6
+     - ``WIPE_MISMATCH``
      - 17
      - ``ACQ_SAT``
-   * - 8
-     - ``MEAS_RECORD``
+   * - 7
+     - ``RING_ERROR``
      - 18
      - ``FE_STATS``
-   * - 9
-     - ``MEAS_DROP``
+   * - 8
+     - ``MEAS_RECORD``
      - 19
      - ``RECORD``
+   * - 9
+     - ``MEAS_DROP``
+     - 20
+     - ``MIT_OVERLOAD``
+   * - 10
+     - ``SEARCH_DONE``
+     - 21
+     - ``MIT_NOTCH``
 
 A global register write takes effect on the clock edge at which ``BVALID``
 rises. A read returns the value held just before the edge at which ``RVALID``

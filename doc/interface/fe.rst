@@ -3,11 +3,13 @@ Front end and sample crossing
 
 ``cpg_fe`` takes the band ports on the front end's own clock ``fe_clk``, gives
 every sample a 64-bit receiver count, and carries samples and count together
-through a 16-entry clock-crossing FIFO into the core. On the core side it turns
-the FIFO entries into one tracking stream per band, with a gapless index, so
-every unit that uses samples knows the exact count of each one. The unit also
-owns the FE registers, the PPS output stage and the event input, because these
-work on the sample count in the ``fe_clk`` domain.
+through a 16-entry clock-crossing FIFO into the core. On the core side it fills
+the gaps in the count, passes every count through the mitigation chain of each
+band and turns the result into one tracking stream per band, with a gapless
+index, so every unit that uses samples knows the exact count of each one. The
+unit also owns the FE registers, the mitigation registers, the PPS output stage
+and the event input, because these work on the sample count in the ``fe_clk``
+domain.
 
 Band ports
 ----------
@@ -72,8 +74,18 @@ The core side reads one entry at a time and keeps the count it expects next.
   pulse, which ``cpg_time`` turns into a time break. Right after a core reset
   the flag is ignored, because nothing in the core still holds the old count.
 
-Each count then becomes one band sample on each band, and the bands are formed
-from it as follows.
+The counts then go, one at a time and in order, through the mitigation chains
+that "Pulse blanking and notch filtering" describes. The chain holds 15 counts
+in the blanker's delay line and adds a fixed pipeline after it, so a count
+reaches the stream builder when the fifteenth count after it has entered the
+chain. The chain takes at most one count per core cycle. When the count it
+would push out of the delay line is present on some band, it waits until six
+core cycles have passed since the last such count left, and the crossing FIFO
+absorbs the difference. With every stage off, which is the reset state, the
+chain passes each code through unchanged.
+
+Each count that leaves the chain becomes one band sample on each band, and the
+bands are formed from it as follows.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +106,10 @@ from it as follows.
      - 5-bit I and Q, the level of count ``N``
      - the sample present
 
-A stream sample with ``ok`` low carries I = Q = 0. An L1 sample is emitted when
+A sample that the blanker removed enters as level 0 and still counts as present,
+so an L5 sample blanked by the chain has ``ok`` high with I = Q = 0, and a
+blanked half adds 0 to its L1 pair sum without clearing ``ok``. A stream
+sample with ``ok`` low carries I = Q = 0. An L1 sample is emitted when
 its odd half arrives. If the even half is not available (the first count after a
 core reset or a restart is odd), the sample is still emitted, with ``ok`` low.
 An even half that was waiting when a restart arrives is dropped, so the index
@@ -113,6 +128,16 @@ restarts together with the count.
      - one cycle after ``count_valid`` of the odd count
    * - ``fe_restart``
      - together with ``count_valid`` of the restart sample
+   * - ``l1_summary_valid``, ``l1_summary``
+     - the block summary of the L1 chain, with ``count_valid`` of the last
+       count of each L1 block (2,048 counts)
+   * - ``l5_summary_valid``, ``l5_summary``
+     - the same for L5 (blocks of 1,024 counts), never valid in the L1 build
+
+A count reaches ``count_valid`` 29 core cycles after the cycle in which the
+fifteenth count after it enters the chain. At the nominal clocks the chain
+therefore adds about 15 counts (0.37 us) and 29 core cycles to the latency
+from the band port to the streams.
 
 PPS output
 ----------
@@ -160,12 +185,18 @@ Reset rules
      - count back to 0, capture waits for the synchronized ``CAPTURE_EN``,
        ``FE_DROPPED`` cleared, FIFO cleared, PPS and event stages cleared. The
        first entry after it carries the restart flag, which drops the
-       statistics window in progress.
+       statistics window in progress. The counts already in the chain's delay
+       line leave it ahead of the restart sample, and the flag clears the
+       chain's stages and cancels a pending APPLY as "Pulse blanking and notch
+       filtering" states.
    * - ``rst_n`` alone
      - registers, counters, statistics and stream state cleared, FIFO cleared, PPS target
-       in the ``fe_clk`` domain cleared. The fe side keeps counting and drops
+       in the ``fe_clk`` domain cleared. The mitigation registers and the
+       configuration in force go back to their reset values, and the chains
+       and their delay lines are emptied. The fe side keeps counting and drops
        entries until the FIFO is out of reset. The stream resumes from the
-       count of the first entry read.
+       count of the first entry read, which leaves the chain once 15 later
+       counts have entered it.
 
 The band ports ignore their inputs while ``fe_rst_n`` is low, and the register
 port answers normally from the first cycle after ``rst_n`` is released.
@@ -173,9 +204,11 @@ port answers normally from the first cycle after ``rst_n`` is released.
 Registers
 ---------
 
-The FE region starts at ``0x0200``. Reads take one cycle. Writes to a read-only
-register and accesses to an unmapped offset answer with an error and change
-nothing. The counters wrap at 2^32.
+The FE region starts at ``0x0200``. Reads take one cycle. Writes to a
+read-only register and accesses to an unmapped offset answer with an error and
+change nothing. The counters wrap at 2^32. The mitigation registers of both
+bands (``0x8000`` to ``0x81FF``) are also served by ``cpg_fe``, and "Pulse
+blanking and notch filtering" describes them.
 
 .. list-table::
    :header-rows: 1
@@ -193,7 +226,7 @@ nothing. The counters wrap at 2^32.
      - RO
      - bit 0 ``CAPTURING`` (capture has started in the ``fe_clk`` domain),
        bit 1 ``CROSSING_RESET`` (the FIFO is held in reset), bit 2
-       ``COUNT_KNOWN`` (the core has read an entry since its reset)
+       ``COUNT_KNOWN`` (a count has reached the streams since the core's reset)
    * - ``0x08``
      - ``FE_MISSING_L1``
      - RO
@@ -223,7 +256,9 @@ nothing. The counters wrap at 2^32.
      - ``FE_STATS_CTRL``
      - RW
      - bit 0 ``STATS_EN``, bits 12:8 ``STATS_LOG2`` (window of 2^k band
-       samples, k from 12 to 24), reset value ``0x00000C00``
+       samples, k from 12 to 24), bit 16 ``SOURCE_L1`` and bit 17
+       ``SOURCE_L5`` (statistics of the chain's output), reset value
+       ``0x00000C00``
    * - ``0x24``
      - ``FE_STATS_HELD``
      - RW1C
@@ -245,7 +280,8 @@ Interrupt
 ~~~~~~~~~
 
 ``FE_LOSS`` pulses for every count that the core fills for a gap and for every
-entry with a missing sample on any band of the build. ``FE_STATS`` pulses once
+entry with a missing sample on any band of the build. Both are counted when the
+gap fill passes the count to the chain. ``FE_STATS`` pulses once
 for every edge at which windows are copied into banks. Both bands of the L1/L5
 build complete their windows together, so two copies on one edge give one
 pulse.
@@ -256,11 +292,18 @@ I/Q statistics and amplitude histogram
 The gain loop in flight software sets the RF gain from the statistics of the
 band samples, and reads DC offset and I/Q imbalance from them. Every band of
 the build has its own set. They are formed on the core side from the counts
-that leave the crossing, one count per ``clk`` cycle at most, and nothing on
-the sample path waits on them. They work on the 4-bit port samples before any
+that leave the mitigation chain, one count per ``clk`` cycle at most, and
+nothing on the sample path waits on them. They work on 4-bit codes before any
 decimation, with the level ``2c + 1`` of each code ``c``. On every band a
 sample here is one count, so an L1 window of 2^k samples spans 2^(k-1)
 tracking samples.
+
+The source bit of a band in ``FE_STATS_CTRL`` chooses the codes. At reset it
+is 0 and the statistics see the raw port codes, which the chain carries next
+to its output, so the gain loop is not disturbed by the mitigation. With the
+bit set they see the chain's output codes, and a blanked sample counts as
+missing. Either way a count is taken when it leaves the chain, so a window
+covers the same counts. In the L1 build bit 17 reads 0 and ignores writes.
 
 Windows
 ~~~~~~~
@@ -275,22 +318,23 @@ the unit accumulates:
 * a histogram of the 16 codes of I and of the 16 codes of Q.
 
 A sample is missing on a band when it arrived with ``valid`` low on that band,
-or when its count was filled by the core for a gap (a FIFO overflow or a
-dropped entry). A missing sample adds to the missing count only, so
-present + missing is always 2^k for a completed window.
+when its count was filled by the core for a gap (a FIFO overflow or a dropped
+entry), or, with the chain as source, when the blanker removed it. A missing
+sample adds to the missing count only, so present + missing is always 2^k for
+a completed window.
 
 The statistics take a count on the ``clk`` edge at which the stream's
 ``count_valid`` for it is high. A register write takes effect on the edge at
 which the fe unit takes the forwarded write (its ``reg_req_valid`` pulse).
 
 Accumulation starts when ``STATS_EN`` is set. Every accepted write of
-``FE_STATS_CTRL`` restarts it: the window in progress is dropped, the sequence
-number starts again at 0, and the first window is the first aligned window
-whose first count is taken after the write. A count taken on the edge of the
-write belongs to no window, so a window whose first or last count falls on
-that edge is not used. A write with ``STATS_LOG2`` outside 12 to 24 answers
-with an error and changes nothing. Bits of ``FE_STATS_CTRL`` other than
-``STATS_EN`` and ``STATS_LOG2`` read 0 and are ignored. Clearing ``STATS_EN``
+``FE_STATS_CTRL`` restarts it, also one that only changes a source bit. The
+window in progress is dropped, the sequence number starts again at 0, and the
+first window is the first aligned window whose first count is taken after the
+write. A count taken on the edge of the write belongs to no window, so a window
+whose first or last count falls on that edge is not used. A write with
+``STATS_LOG2`` outside 12 to 24 answers with an error and changes nothing. The
+other bits of ``FE_STATS_CTRL`` read 0 and are ignored. Clearing ``STATS_EN``
 stops accumulation and drops the window in progress. The banks,
 ``FE_STATS_HELD`` and the lost counters are left as they are.
 

@@ -439,7 +439,7 @@ module cpg_bus_axil_chk (
 
   // unmapped regions of the register map
   function automatic logic unmapped(input logic [AW-1:0] addr);
-    unmapped = addr[15];
+    unmapped = addr[15] && addr[15:9] != 7'b100_0000;
   endfunction
 
   logic past_valid;

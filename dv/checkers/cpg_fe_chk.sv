@@ -29,7 +29,7 @@ module cpg_fe_chk #(
     input        reg_req_valid,
     input [15:0] reg_req_addr,
     input        reg_rsp_valid,
-    input [19:0] irq_event,
+    input [21:0] irq_event,
 
     input pps_req_valid,
     input pps_req_ready,
@@ -179,8 +179,8 @@ module cpg_fe_chk #(
   else $error("statistics bank access not answered within four cycles");
 
   irq_own_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) (irq_event & ~20'h40002) == 0)
-  else $error("interrupt outside FE_LOSS and FE_STATS");
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_event & ~22'h34_0002) == 0)
+  else $error("interrupt outside FE_LOSS, FE_STATS, MIT_OVERLOAD and MIT_NOTCH");
 
   // PPS request handshake
   pps_req_held :

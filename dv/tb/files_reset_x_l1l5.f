@@ -8,6 +8,11 @@
 ../checkers/cpg_chan_chk.sv
 ../checkers/cpg_corr_chk.sv
 ../checkers/cpg_fe_chk.sv
+../checkers/cpg_fe_blank_chk.sv
+../checkers/cpg_fe_notch_chk.sv
+../checkers/cpg_fe_requant_chk.sv
+../checkers/cpg_fe_chain_chk.sv
+../checkers/cpg_fe_mit_chk.sv
 ../checkers/cpg_fifo_async_chk.sv
 ../checkers/cpg_fifo_sync_chk.sv
 ../checkers/cpg_gen_chk.sv

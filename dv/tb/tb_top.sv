@@ -432,7 +432,7 @@ module tb_top;
     unmapped_access(16'h00FC);
     unmapped_access(16'h8A00);
     unmapped_access(16'h8BFC);
-    unmapped_access(16'h8000);
+    unmapped_access(16'h8200);
     unmapped_access(16'hC3F0);
     unmapped_access(16'hFFFC);
     unmapped_access(ring_reg(0, 7));
@@ -442,11 +442,11 @@ module tb_top;
     unmapped_access(ring_reg(133, 0));
     unmapped_access(ring_reg(255, 0));
 
-    // interrupt registers use bits 19:0
+    // interrupt registers use bits 21:0
     u_axil.write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-    u_axil.read_check(REG_IRQ_ENABLE, 32'h000F_FFFF);
+    u_axil.read_check(REG_IRQ_ENABLE, 32'h003F_FFFF);
     u_axil.read(REG_IRQ_STATUS, data);
-    u_axil.read_check(REG_IRQ_PENDING, data & 32'h000F_FFFF);
+    u_axil.read_check(REG_IRQ_PENDING, data & 32'h003F_FFFF);
     u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
     u_axil.write(REG_IRQ_ENABLE, 32'h0);
     u_axil.read_check(REG_IRQ_PENDING, 32'h0);
@@ -461,7 +461,7 @@ module tb_top;
     if (!write_first) fail("read served before the write that came with it");
     if (wresp !== OKAY || rresp !== OKAY || data !== value)
       fail($sformatf("write and read together: %0d %0d %h, expected %h", wresp, rresp, data, value));
-    u_axil.write_read_together(16'h8000, ~value, REG_SCRATCH, wresp, data, rresp, write_first);
+    u_axil.write_read_together(16'h8200, ~value, REG_SCRATCH, wresp, data, rresp, write_first);
     if (!write_first || wresp !== SLVERR || rresp !== OKAY || data !== value)
       fail("unmapped write and read together");
     u_axil.write_read_together(REG_SCRATCH, ~value, 16'h9000, wresp, data, rresp, write_first);
@@ -1126,6 +1126,7 @@ module tb_top;
   `include "tb_top_assist_tests.svh"
   `include "tb_top_acq_tests.svh"
   `include "tb_top_aiding_tests.svh"
+  `include "tb_top_mit_tests.svh"
 
   // ---------------------------------------------------------------------
   // Dispatch
@@ -1167,6 +1168,10 @@ module tb_top;
       "fe_reset_burst": test_fe_reset_burst();
       "aiding_records", "aiding_switch", "aiding_restart", "aiding_weak":
         test_aiding(test_name.substr(7, test_name.len() - 1));
+      "mit_tone", "mit_pulses": test_mit_track(test_name.substr(4, test_name.len() - 1));
+      "mit_fe_reset": test_mit_fe_reset();
+      "mit_search": test_mit_search();
+      "mit_regs": test_mit_regs();
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);

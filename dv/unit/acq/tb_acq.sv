@@ -1,5 +1,6 @@
 // Unit testbench for cpg_acqmf and cpg_acqpost (through cpg_acq)
 `timescale 1ns / 1ps
+`include "cpg_defs.vh"
 
 module tb_acq #(
     parameter L5_EN = 0
@@ -29,7 +30,7 @@ module tb_acq #(
   wire post_reg_rsp_valid;
   wire [31:0] post_reg_rsp_rdata;
   wire post_reg_rsp_error;
-  wire [19:0] irq_event;
+  wire [`CPG_IRQ_W-1:0] irq_event;
   logic time_break = 1'b0;
 
   logic l1_stream_valid = 1'b0;

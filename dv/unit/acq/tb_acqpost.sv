@@ -1,5 +1,6 @@
 // Unit testbench for cpg_acqpost alone, fed with the model's partial sums
 `timescale 1ns / 1ps
+`include "cpg_defs.vh"
 
 module tb_acqpost;
 
@@ -23,7 +24,7 @@ module tb_acqpost;
   wire reg_rsp_valid;
   wire [31:0] reg_rsp_rdata;
   wire reg_rsp_error;
-  wire [19:0] irq_event;
+  wire [`CPG_IRQ_W-1:0] irq_event;
 
   logic [1:0] post_start = '0;
   logic [1439:0] post_param = '0;

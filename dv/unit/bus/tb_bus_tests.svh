@@ -41,7 +41,7 @@ endtask
 task automatic test_interrupts();
   int bits[4] = '{0, 5, 13, 19};
   expect_write(GLB_IRQ_ENABLE, 32'hffff_ffff, OKAY);
-  expect_read(GLB_IRQ_ENABLE, 32'h000f_ffff, OKAY);
+  expect_read(GLB_IRQ_ENABLE, (32'd1 << `CPG_IRQ_W) - 32'd1, OKAY);
   expect_write(GLB_IRQ_ENABLE, 0, OKAY);
   foreach (bits[i]) begin
     int b = bits[i];
@@ -180,19 +180,20 @@ task automatic test_ring_registers();
 endtask
 
 task automatic test_forwarding();
-  logic [15:0] addrs[22];
-  int clients[22];
+  logic [15:0] addrs[24];
+  int clients[24];
   int unsigned earlier[NRC];
   logic [31:0] data;
   logic [ 1:0] resp;
   int start;
   addrs = '{16'h0100, 16'h01f0, 16'h0200, 16'h0300, 16'h0400, 16'h0500, 16'h0600, 16'h0700,
             16'h0800, 16'h0900, 16'h0c00, 16'h0ff0, 16'h3000, 16'h3fc0, 16'h4000, 16'h5f80,
-            16'h6000, 16'h6fc0, 16'h7000, 16'h7fe0, 16'h0a00, 16'h0bf0};
+            16'h6000, 16'h6fc0, 16'h7000, 16'h7fe0, 16'h0a00, 16'h0bf0, 16'h8000, 16'h81f0};
   clients = '{`CPG_RC_TIME, `CPG_RC_TIME, `CPG_RC_FE, `CPG_RC_CORR, `CPG_RC_LOOP, `CPG_RC_MEAS,
               `CPG_RC_PRED, `CPG_RC_GEN, `CPG_RC_ACQMF, `CPG_RC_ACQPOST, `CPG_RC_CHAN,
               `CPG_RC_CHAN, `CPG_RC_GEN, `CPG_RC_GEN, `CPG_RC_CHAN, `CPG_RC_CHAN, `CPG_RC_LOOP,
-              `CPG_RC_LOOP, `CPG_RC_CORR, `CPG_RC_CORR, `CPG_RC_FE, `CPG_RC_FE};
+              `CPG_RC_LOOP, `CPG_RC_CORR, `CPG_RC_CORR, `CPG_RC_FE, `CPG_RC_FE, `CPG_RC_FE,
+              `CPG_RC_FE};
   foreach (addrs[i]) begin
     int k = clients[i];
     stub_latency[k] = (i % 3 == 0) ? 8'd63 : 8'd8;
@@ -239,7 +240,8 @@ task automatic test_forwarding();
   expect_read(16'h8a00, 0, SLVERR);
   expect_write(16'h8a00, 1, SLVERR);
   expect_read(16'h8bfc, 0, SLVERR);
-  expect_read(16'h8000, 0, SLVERR);
+  expect_read(16'h8200, 0, SLVERR);
+  expect_write(16'h8200, 1, SLVERR);
   expect_write(16'hc000, 1, SLVERR);
   expect_read(16'hfffc, 0, SLVERR);
   axil_write(16'h0500, 32'h1, 4'he, resp);

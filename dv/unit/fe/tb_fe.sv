@@ -41,7 +41,7 @@ module tb_fe #(
   wire reg_rsp_valid;
   wire [31:0] reg_rsp_rdata;
   wire reg_rsp_error;
-  wire [19:0] irq_event;
+  wire [21:0] irq_event;
 
   wire l1_stream_valid;
   wire [63:0] l1_stream_index;
@@ -56,6 +56,10 @@ module tb_fe #(
   wire count_valid;
   wire [63:0] count;
   wire fe_restart;
+  wire l1_summary_valid;
+  wire [3:0] l1_summary;
+  wire l5_summary_valid;
+  wire [3:0] l5_summary;
 
   logic pps_req_valid = 1'b0;
   wire pps_req_ready;
@@ -102,6 +106,10 @@ module tb_fe #(
       .count_valid    (count_valid),
       .count          (count),
       .fe_restart     (fe_restart),
+      .l1_summary_valid(l1_summary_valid),
+      .l1_summary     (l1_summary),
+      .l5_summary_valid(l5_summary_valid),
+      .l5_summary     (l5_summary),
       .pps_req_valid  (pps_req_valid),
       .pps_req_ready  (pps_req_ready),
       .pps_req_count  (pps_req_count),
@@ -584,6 +592,7 @@ module tb_fe #(
   endtask
 
   `include "tb_fe_stats.svh"
+  `include "tb_fe_mit.svh"
 
   initial begin
     string test;
@@ -602,6 +611,7 @@ module tb_fe #(
       "stats_restart_ready": test_stats_restart_ready();
       "stats_release_edges": test_stats_release_edges();
       "stats_held_read": test_stats_held_read();
+      "mit_off": test_mit_off();
       default: fail($sformatf("unknown test %s", test));
     endcase
     repeat (20) @(posedge fe_clk);

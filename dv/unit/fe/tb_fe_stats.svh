@@ -664,16 +664,21 @@
     longint bank_seq_before;
     int pulses_before;
     int k_old;
+    logic [31:0] source_bits;
 
+    source_bits = (L5_EN != 0) ? 32'h0003_0000 : 32'h0001_0000;
     start_capture();
     drop_pct = 5;
 
-    // reserved bits read 0 and leave the write a normal one
+    // reserved bits read 0 and leave the write a normal one; bits 16 and 17
+    // choose the mitigated source, which gives the same windows with the
+    // chain at its reset state
     @(posedge clk);
     reg_access(1'b1, R_STATS_CTRL, 32'hffff_edff, rdata, error);
     if (error) fail("FE_STATS_CTRL write with reserved bits set refused");
     reg_read(R_STATS_CTRL, rdata);
-    if (rdata !== 32'h0000_0d01) fail($sformatf("FE_STATS_CTRL %h after writing 0xffffedff", rdata));
+    if (rdata !== (32'h0000_0d01 | source_bits))
+      fail($sformatf("FE_STATS_CTRL %h after writing 0xffffedff", rdata));
     wait_windows(1);
     check_all_banks();
     if (bank_length(0) != 8192) fail($sformatf("window of %0d counts after k = 13 with reserved bits", bank_length(0)));
@@ -681,7 +686,8 @@
     reg_access(1'b1, R_STATS_CTRL, 32'hffff_ecfe, rdata, error);
     if (error) fail("FE_STATS_CTRL write of 0xffffecfe refused");
     reg_read(R_STATS_CTRL, rdata);
-    if (rdata !== 32'h0000_0c00) fail($sformatf("FE_STATS_CTRL %h after writing 0xffffecfe", rdata));
+    if (rdata !== (32'h0000_0c00 | source_bits))
+      fail($sformatf("FE_STATS_CTRL %h after writing 0xffffecfe", rdata));
     stats_release(2'b11);
 
     // a write between the last count and the ready edge leaves that window alone
@@ -852,10 +858,15 @@
       completed_before = windows_completed;
       do @(posedge fe_clk);
       while (!(fe_rst_n && u_dut.fifo_s_valid && u_dut.fifo_s_ready && u_dut.fifo_s_data[63:0] == target));
+      restarts_before = restarts_seen;
       repeat (cycles) @(negedge clk);
       fe_rst_n = 1'b0;
       repeat (4 + $urandom_range(6)) @(posedge fe_clk);
       fe_release();
+      // A count the core has taken waits in the chain's delay line until
+      // later counts push it out, so the window is decided once the restart
+      // itself has left the chain.
+      while (restarts_seen == restarts_before) @(posedge clk);
       wait_windows(0);
       taken = (windows_completed == completed_before + 1);
       $display("fe reset %0d cycles after the last count entered the FIFO: count %0d %s", cycles,

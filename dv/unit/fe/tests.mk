@@ -185,3 +185,22 @@ fe_stats_release_edges_verilator_TOP := tb_fe
 fe_stats_release_edges_verilator_ARGS := +test=stats_release_edges
 fe_stats_release_edges_verilator_SEED := 30
 fe_stats_release_edges_verilator_SIM := verilator
+
+TESTS += fe_mit_off
+fe_mit_off_FILES := dv/unit/fe/files.f
+fe_mit_off_TOP := tb_fe
+fe_mit_off_ARGS := +test=mit_off
+fe_mit_off_SEED := 31
+
+TESTS += fe_mit_off_l1
+fe_mit_off_l1_FILES := dv/unit/fe/files.f
+fe_mit_off_l1_TOP := tb_fe_l1
+fe_mit_off_l1_ARGS := +test=mit_off
+fe_mit_off_l1_SEED := 32
+
+TESTS += fe_mit_off_verilator
+fe_mit_off_verilator_FILES := dv/unit/fe/files.f
+fe_mit_off_verilator_TOP := tb_fe
+fe_mit_off_verilator_ARGS := +test=mit_off
+fe_mit_off_verilator_SEED := 33
+fe_mit_off_verilator_SIM := verilator

@@ -1,5 +1,6 @@
 // Testbench for cpg_gen
 `timescale 1ns / 1ps
+`include "cpg_defs.vh"
 
 module tb_gen #(
     parameter L5_EN = 0
@@ -52,7 +53,7 @@ module tb_gen #(
   wire                 reg_rsp_valid;
   wire   [       31:0] reg_rsp_rdata;
   wire                 reg_rsp_error;
-  wire   [       19:0] irq_event;
+  wire   [`CPG_IRQ_W-1:0] irq_event;
 
   wire   [    NTC-1:0] tcfg_req_valid;
   wire   [    NTC-1:0] tcfg_req_ready;

@@ -1,5 +1,6 @@
 // Unit testbench for cpg_loop
 `timescale 1ns / 1ps
+`include "cpg_defs.vh"
 
 `include "loop_model.svh"
 `include "loop_corr_model.svh"
@@ -34,7 +35,7 @@ module tb_loop #(
   wire reg_rsp_valid;
   wire [31:0] reg_rsp_rdata;
   wire reg_rsp_error;
-  wire [19:0] irq_event;
+  wire [`CPG_IRQ_W-1:0] irq_event;
   logic time_break = 1'b0;
   wire [NL-1:0] dump_valid;
   wire [NL-1:0] dump_ready;
@@ -261,7 +262,7 @@ module tb_loop #(
       if (irq_event[5]) irq_underrun_seen++;
       if (irq_event[6]) irq_mismatch_seen++;
       if (irq_event[19]) irq_record_seen++;
-      if ((irq_event & ~20'h80060) != 0) fail($sformatf("interrupt bits %h", irq_event));
+      if ((irq_event & ~`CPG_IRQ_W'(20'h80060)) != 0) fail($sformatf("interrupt bits %h", irq_event));
     end
   end
 

@@ -45,7 +45,7 @@ module tb_pred #(
   wire                reg_rsp_valid;
   wire   [      31:0] reg_rsp_rdata;
   wire                reg_rsp_error;
-  wire   [      19:0] irq_event;
+  wire   [`CPG_IRQ_W-1:0] irq_event;
   logic               time_break;
   logic  [      37:0] target_enable;
 
