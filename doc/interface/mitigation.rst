@@ -218,10 +218,19 @@ count: the blanker when that count enters the chain, the notch stages and the
 requantizer when it reaches them. An APPLY is accepted when
 ``(b - c - 1) mod 2^32 < 2^31``, where ``c`` is the block of the latest count
 the chain has taken up to and including the cycle of the write, so ``b`` is
-later than any block already begun. Otherwise it is refused, ``REFUSED`` is set
-in ``MIT_APPLY_STATUS`` and nothing changes. One APPLY can be pending, and an
-accepted APPLY replaces a pending one. The configuration in force and the
-block it was put in force at can be read.
+later than any block already begun. Until the chain has taken a count after
+``rst_n``, ``c`` is 0. Otherwise the APPLY is refused: the write still answers
+without an error, ``REFUSED`` is set in ``MIT_APPLY_STATUS`` and nothing
+changes. One APPLY can be pending, and an accepted APPLY replaces a pending
+one. The chain takes the staged configuration as it stands at ``b``'s first
+count, so a staged word written while the APPLY is pending goes into force with
+it. The configuration in force and the block it was put in force at can be
+read.
+
+An APPLY written in the cycle in which a restart enters is checked against that
+count's block and is not cancelled by it. An APPLY accepted in the cycle of a
+switch becomes pending after it, and an APPLY accepted in the cycle of a cancel
+clears ``CANCELLED``.
 
 Taking a new configuration:
 
@@ -278,7 +287,7 @@ Registers
 The mitigation registers of L1 start at ``0x8000`` and those of L5 at
 ``0x8100``. In the L1 build the L5 block answers every access with an error.
 Writes that break a field's range or rule answer with an error and change
-nothing. Reads take one cycle. Counters wrap at 2^32 and are cleared by
+nothing. Bits outside a word's fields read 0 and are ignored. Reads take one cycle. Counters wrap at 2^32 and are cleared by
 ``rst_n`` only.
 
 The staged configuration is at ``0x00`` to ``0x34``, and the same words at
