@@ -206,12 +206,16 @@
   // Channels started from the truth with their staged aiding words, then the
   // model's timed AIDING, START, STOP and register steps. Ring 132 and the
   // measurement ring are emptied throughout, and the model compares both and
-  // the registers read on the way.
-  task automatic test_aiding(input string scenario);
+  // the registers read on the way. +aiding_case=<name> runs scenario
+  // aiding_<name> in place of the one the test names.
+  task automatic test_aiding(input string name);
     logic   [31:0] block;
     logic   [31:0] written;
     longint        start_block;
+    string         scenario;
 
+    scenario = name;
+    void'($value$plusargs("aiding_case=%s", scenario));
     run_model($sformatf("scenario --name aiding_%s --build %s --out .", scenario, L5_EN ? "l1l5" : "l1"));
     u_l1.open_file("band_l1.hex");
     if (L5_EN) u_l5.open_file("band_l5.hex");

@@ -477,6 +477,11 @@ endtask
 // error in with an overshoot that lasts tens of milliseconds. The code loop
 // starts as a running mean of the code error that DISC_CODE shows, taking
 // out 1/(n + 2) of it at the channel's record n, and settles at a fiftieth.
+// The code error of a channel at 45 dB-Hz then has a standard deviation of
+// 0.005 to 0.01 chip and changes over some 50 ms, so over the judged half it
+// looks like an offset of its own. The mean DISC_CODE of those records stays
+// near zero all the same, because the code errors it shows add up to 50 times
+// the change of the error across the records, whatever the error itself.
 localparam real L1_CARRIER_HZ = 1575.42e6;
 localparam real L5_CARRIER_HZ = 1176.45e6;
 localparam real PI = 3.14159265358979;

@@ -4,7 +4,7 @@ import os
 import numpy as np
 
 from .defs import DEFS
-from .loop import AID_RECORD, DiscRecord, LoopChannel, LoopChannelConfig
+from .loop import AID_RECORD, DiscRecord, LoopChannel, LoopChannelConfig, block_reached
 from .nco import BAND_L1, BLOCK, Segment, wrap
 from .records import Entry, Expected, compare, read_records
 from .scenario import Scenario, ScenarioSpec
@@ -44,6 +44,17 @@ CMD_FLUSH = 1 << 5
 QUIET_BEFORE = 3
 QUIET_AFTER = 2
 EPOCH_COUNT = 14 * 2048 + 900
+
+# Blocks of their own band in which the channels of aiding_dump_edge close a
+# dump on the block's first sample, all of that integration's samples lying
+# in the block before. Each period boundary of the truth is placed half a
+# tracking sample ahead of that sample's centre.
+EDGE_BLOCKS = {0: 64, 1: 124, 2: 164, 24: 168}
+
+
+def edge_count(band, block):
+    return 2 * BLOCK * block - 0.5 if band == BAND_L1 else BLOCK * block - 0.5
+
 
 # Register read masks by tag
 MASKS = {"aiding": 0x1FF, "chan_status": 0x0100FF77, "loop_status": 0x0200FF07, "lstat": 0xFFFFFFFF,
@@ -97,6 +108,11 @@ def aiding_spec(name, build, seed=None, length_ms=None):
         words = {channel: 0x8 for channel in channels}
         milliseconds = 10
         corner = {}
+    elif name == "aiding_dump_edge":
+        channels = [0, 1, 2] + ([24] if l5 else [])
+        words = {channel: 0x8 for channel in channels}
+        milliseconds = 10
+        corner = dict(measure=True, edges={str(channel): EDGE_BLOCKS[channel] for channel in channels})
     elif name == "aiding_weak":
         channels = [0, 1] + ([24] if l5 else [])
         words = {0: 0xC, 1: 0x8, 24: 0xC}
@@ -111,7 +127,11 @@ def aiding_spec(name, build, seed=None, length_ms=None):
     satellites = []
     for channel in channels:
         item = make_satellite(rng, channel, 40.0)
-        satellites.append(place_code(item, EPOCH_COUNT, 100 * item.satellite().length))
+        if name == "aiding_dump_edge":
+            satellites.append(place_code(item, edge_count(item.band, EDGE_BLOCKS[channel]),
+                                         100 * item.satellite().length))
+        else:
+            satellites.append(place_code(item, EPOCH_COUNT, 100 * item.satellite().length))
     if length_ms:
         milliseconds = length_ms
     corner.update(kind=name, words={str(channel): words[channel] for channel in channels})
@@ -131,10 +151,15 @@ def truth_segment(scenario, index, sample, error_hz=0.0):
 
 
 def dump_blocks(satellite, start_block, last_block):
-    """Blocks of the satellite's band in which a channel on it closes a dump, from the truth code phase."""
+    """Blocks of the satellite's band in which a channel on it closes a dump, from the truth code phase.
+
+    A dump closes on the first tracking sample whose centre (band time 2m + 1/2
+    on L1, m on L5) is past a period boundary, so the truth is read at the
+    centre of the last sample before each block.
+    """
     scale = scale_of(satellite.band)
     first, last = band_block(satellite.band, start_block), band_block(satellite.band, last_block + 2)
-    counts = scale * BLOCK * np.arange(first, last, dtype=np.float64)
+    counts = scale * BLOCK * np.arange(first, last, dtype=np.float64) + (-1.5 if scale == 2 else -1.0)
     periods = np.floor(satellite.chips(counts) / satellite.length)
     return [first + int(number) for number in np.nonzero(np.diff(periods))[0]]
 
@@ -286,6 +311,41 @@ def make_plan(spec, scenario, start_block):
         planner.reads(restart, ("aiding", "chan_status", "loop_status", "lstat"))
         planner.reads(planner.quiet(pending + 10), ("aiding",))
         planner.stop_all(last)
+    elif kind == "aiding_dump_edge":
+        # Every AIDING names a block in which its channel closes a dump. At the
+        # edge blocks that dump is on the block's first sample.
+        edges = {int(channel): block for channel, block in spec.corner["edges"].items()}
+        l5 = 24 in planner.channels()
+        first = planner.quiet(start + 24)
+        planner.aiding(first, 0, 0xD, edges[0])
+        planner.aiding(first, 1, 0x9, planner.dump_block(1, edges[0] + 14))
+        planner.aiding(first, 2, 0xD, planner.dump_block(2, edges[0] + 34))
+        if l5:
+            planner.aiding(first, 24, 0xD, edges[24])
+        planner.reads(first, ("aiding",))
+        planner.reads(planner.quiet(edges[0] + 3), ("aiding", "lstat"))
+
+        # channel 0 back with NEXT two blocks ahead of its dump, channel 24
+        # back by a command in the L1 block after its previous dump, about
+        # when the loop takes that dump
+        back = planner.dump_block(0, edges[0] + 34)
+        planner.aiding(back - 2, 0, 0x8, back, next_block=True)
+        if l5:
+            target = planner.dump_block(24, edges[24] // 2 + 30)
+            before = max(block for block in planner.dumps[24] if block < target)
+            planner.aiding(before // 2 + 1, 24, 0x8, target)
+        planner.reads(planner.quiet(back + 3), ("aiding", "lstat"))
+
+        # channel 1 gives the code loop back and hands over the carrier at its
+        # edge, named two blocks ahead; channel 2 gives both back at its edge
+        planner.aiding(edges[1] - 2, 1, 0xC, edges[1])
+        later = planner.quiet(edges[1] + 3)
+        planner.reads(later, ("aiding", "lstat"))
+        planner.aiding(later, 1, 0x8, planner.dump_block(1, edges[1] + 14))
+        planner.aiding(later, 2, 0x8, edges[2])
+        planner.reads(later, ("aiding",))
+        planner.reads(planner.quiet(edges[2] + 3), ("aiding", "lstat"))
+        planner.stop_all(planner.quiet(edges[2] + 8))
     elif kind == "aiding_weak":
         lose = planner.quiet(start + 80)
         last = planner.quiet(lose + 60)
@@ -806,6 +866,28 @@ def corner_cases(model):
             cases.append(("channel 0", "segments flushed", 4, len(model.runs[0][0].flushed)))
         if model.runs[1][0].flushed:
             cases.append(("channel 1", "segments flushed", 0, len(model.runs[1][0].flushed)))
+    if kind == "aiding_dump_edge":
+        edges = {int(channel): block for channel, block in model.spec.corner["edges"].items()}
+        for block, step in model.steps:
+            if step[0] != "aiding":
+                continue
+            _, channel, word, target, _, _ = step
+            run = model.runs[channel][0]
+            records = run.loop.records
+            later = [number for number, record in enumerate(records) if block_reached(record.block, target)]
+            where = f"channel {channel} AIDING {word:#x} at block {target}"
+            if not later or later[0] == 0:
+                cases.append((where, "records on both sides", "some", "none"))
+                continue
+            after, before = records[later[0]], records[later[0] - 1]
+            sample = after.count // scale_of(run.band)
+            notes.append(f"{where}: block {before.block} word {before.aiding:#x}, block {after.block} word "
+                         f"{after.aiding:#x} (epoch sample {sample - BLOCK * after.block} of the block)")
+            if after.block != target or after.aiding != word or before.aiding == word:
+                cases.append((where, "the new word from the dump in that block on",
+                              "a dump in the block with the new word, the old word before", notes[-1]))
+            if edges.get(channel) == target and sample != BLOCK * target:
+                cases.append((where, "dump on the block's first sample", BLOCK * target, sample))
     if kind == "aiding_records":
         carried = [record for record in model.written if record.lost]
         notes.append(f"{len(model.dropped)} records refused or answered with an error, LOST carried by "

@@ -322,17 +322,18 @@ def check_loop(folder, spec, scenario, info, records, from_count):
             continue
         worst_code = max(abs(value) for value in chips)
         worst_freq = max(abs(value) for value in errors_hz)
-        summary.append((item.channel, worst_code, float(np.std(chips)), worst_freq, float(np.std(errors_hz)),
-                        len(chips)))
+        summary.append((item.channel, worst_code, float(np.mean(chips)), float(np.std(chips)), worst_freq,
+                        float(np.std(errors_hz)), len(chips)))
         if worst_code > LOOP_CODE_LIMIT:
             cases.append((-1, f"channel {item.channel} code error", f"within {LOOP_CODE_LIMIT} chip",
                           f"{worst_code:.4f}"))
         if worst_freq > LOOP_FREQ_LIMIT:
             cases.append((-1, f"channel {item.channel} frequency error", f"within {LOOP_FREQ_LIMIT} Hz",
                           f"{worst_freq:.3f}"))
-    for channel, worst_code, spread_code, worst_freq, spread_freq, count in summary:
-        print(f"check: channel {channel} worst code error {worst_code:.4f} chip (rms {spread_code:.4f}), "
-              f"worst frequency error {worst_freq:.3f} Hz (rms {spread_freq:.3f}) over {count} epochs")
+    for channel, worst_code, mean_code, spread_code, worst_freq, spread_freq, count in summary:
+        print(f"check: channel {channel} worst code error {worst_code:.4f} chip (mean {mean_code:+.4f}, "
+              f"rms about it {spread_code:.4f}), worst frequency error {worst_freq:.3f} Hz (rms {spread_freq:.3f}) "
+              f"over {count} epochs")
     return cases
 
 
