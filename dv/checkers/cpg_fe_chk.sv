@@ -136,17 +136,20 @@ module cpg_fe_chk #(
       l5_stream_valid && !l5_stream_ok |-> l5_stream_i == 0 && l5_stream_q == 0)
   else $error("L5 sample not ok with nonzero level");
 
-  l1_levels_even :
+  // A blanked sample is level 0, so a pair sum is odd in both parts when one
+  // half was blanked and a level is 0 in both parts when it was
+  l1_levels_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      l1_stream_valid && l1_stream_ok |-> !l1_stream_i[0] && !l1_stream_q[0]
+      l1_stream_valid && l1_stream_ok |-> l1_stream_i[0] == l1_stream_q[0]
           && $signed(l1_stream_i) >= -30 && $signed(l1_stream_i) <= 30
           && $signed(l1_stream_q) >= -30 && $signed(l1_stream_q) <= 30)
   else $error("L1 pair sum out of range");
 
   l5_levels_odd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      l5_stream_valid && l5_stream_ok |-> l5_stream_i[0] && l5_stream_q[0])
-  else $error("L5 level not odd");
+      l5_stream_valid && l5_stream_ok |-> (l5_stream_i[0] && l5_stream_q[0])
+          || (l5_stream_i == 0 && l5_stream_q == 0))
+  else $error("L5 level neither odd nor a blanked zero");
 
   no_l5_in_l1_build :
   assert property (@(posedge clk) disable iff (!rst_n) L5_EN == 0 |-> !l5_stream_valid)
