@@ -79,7 +79,7 @@ module cpg_bus #(
     input  [                `CPG_NUM_REG_CLIENTS-1:0] reg_rsp_error,
 
     // interrupts
-    input  [`CPG_IRQ_W-1:0] irq_events,
+    input  [`CPG_IRQ_REG_W-1:0] irq_events,
     output                  irq,
 
     // DMA read clients

@@ -17,7 +17,7 @@ module cpg_bus_global #(
     output reg                         glb_error,
 
     // interrupt sources
-    input [ `CPG_IRQ_W-1:0] irq_events,
+    input [ `CPG_IRQ_REG_W-1:0] irq_events,
     input                   ring_stop_valid,
     input                   ring_clear_valid,
     input [`CPG_RING_W-1:0] ring_event_id,
@@ -28,7 +28,7 @@ module cpg_bus_global #(
   localparam NT = L5_EN ? 38 : 26;
   localparam NUM_CH = L5_EN ? 36 : 24;
   localparam NUM_LANES = L5_EN ? 4 : 2;
-  localparam IW = `CPG_IRQ_W;
+  localparam IW = `CPG_IRQ_REG_W;
   localparam DW = `CPG_REG_DATA_W;
   localparam NUM_OUT = `CPG_NUM_OUT_RINGS;
 

@@ -123,7 +123,7 @@ module cpg_core #(
   wire [                NRC-1:0] reg_rsp_error;
 
   // interrupt events, one vector per unit
-  wire [         `CPG_IRQ_W-1:0] irq_event_fe;
+  wire [     `CPG_IRQ_REG_W-1:0] irq_event_fe;
   wire [         `CPG_IRQ_W-1:0] irq_event_time;
   wire [         `CPG_IRQ_W-1:0] irq_event_pred;
   wire [         `CPG_IRQ_W-1:0] irq_event_gen;
@@ -132,10 +132,12 @@ module cpg_core #(
   wire [         `CPG_IRQ_W-1:0] irq_event_chan;
   wire [         `CPG_IRQ_W-1:0] irq_event_meas;
   wire [         `CPG_IRQ_W-1:0] irq_event_acq;
-  wire [         `CPG_IRQ_W-1:0] irq_events;
+  wire [         `CPG_IRQ_W-1:0] irq_event_units;
+  wire [     `CPG_IRQ_REG_W-1:0] irq_events;
 
-  assign irq_events = irq_event_fe | irq_event_time | irq_event_pred | irq_event_gen |
-      irq_event_corr | irq_event_loop | irq_event_chan | irq_event_meas | irq_event_acq;
+  assign irq_event_units = irq_event_time | irq_event_pred | irq_event_gen | irq_event_corr |
+      irq_event_loop | irq_event_chan | irq_event_meas | irq_event_acq;
+  assign irq_events = irq_event_fe | {{(`CPG_IRQ_REG_W - `CPG_IRQ_W) {1'b0}}, irq_event_units};
 
   // DMA read clients
   wire [                NRD-1:0] rd_req_valid;

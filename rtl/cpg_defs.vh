@@ -264,7 +264,11 @@
 `define CPG_REG_DATA_W 32
 
 // interrupt status bits
-`define CPG_IRQ_W 22
+// Units other than the front end raise bits below CPG_IRQ_W on their event
+// ports. The interrupt registers and the front end's port are CPG_IRQ_REG_W
+// wide, with the mitigation bits above the others.
+`define CPG_IRQ_W 20
+`define CPG_IRQ_REG_W 22
 `define CPG_IRQ_TIME_BREAK 0
 `define CPG_IRQ_FE_LOSS 1
 `define CPG_IRQ_LANE_OVERRUN 2

@@ -31,7 +31,7 @@ module cpg_fe #(
     output                       reg_rsp_valid,
     output [`CPG_REG_DATA_W-1:0] reg_rsp_rdata,
     output                       reg_rsp_error,
-    output [     `CPG_IRQ_W-1:0] irq_event,
+    output [ `CPG_IRQ_REG_W-1:0] irq_event,
 
     output                        l1_stream_valid,
     output [    `CPG_INDEX_W-1:0] l1_stream_index,
@@ -435,9 +435,9 @@ module cpg_fe #(
 
   // interrupt, from registered pulses
   assign loss = gap_fill | missing_l1 | missing_l5;
-  assign irq_event = ({{(`CPG_IRQ_W - 1) {1'b0}}, loss} << `CPG_IRQ_FE_LOSS) |
-      ({{(`CPG_IRQ_W - 1) {1'b0}}, stats_irq} << `CPG_IRQ_FE_STATS) |
-      ({{(`CPG_IRQ_W - 1) {1'b0}}, mit_irq_overload} << `CPG_IRQ_MIT_OVERLOAD) |
-      ({{(`CPG_IRQ_W - 1) {1'b0}}, mit_irq_notch} << `CPG_IRQ_MIT_NOTCH);
+  assign irq_event = ({{(`CPG_IRQ_REG_W - 1) {1'b0}}, loss} << `CPG_IRQ_FE_LOSS) |
+      ({{(`CPG_IRQ_REG_W - 1) {1'b0}}, stats_irq} << `CPG_IRQ_FE_STATS) |
+      ({{(`CPG_IRQ_REG_W - 1) {1'b0}}, mit_irq_overload} << `CPG_IRQ_MIT_OVERLOAD) |
+      ({{(`CPG_IRQ_REG_W - 1) {1'b0}}, mit_irq_notch} << `CPG_IRQ_MIT_NOTCH);
 
 endmodule

@@ -17,8 +17,8 @@ module cpg_bus_chk (
 
     // interrupts
     input                  irq,
-    input [`CPG_IRQ_W-1:0] irq_status,
-    input [`CPG_IRQ_W-1:0] irq_enable,
+    input [`CPG_IRQ_REG_W-1:0] irq_status,
+    input [`CPG_IRQ_REG_W-1:0] irq_enable,
 
     // ring table sequence
     input [4:0] table_stage,

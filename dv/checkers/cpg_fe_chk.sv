@@ -29,7 +29,7 @@ module cpg_fe_chk #(
     input        reg_req_valid,
     input [15:0] reg_req_addr,
     input        reg_rsp_valid,
-    input [21:0] irq_event,
+    input [`CPG_IRQ_REG_W-1:0] irq_event,
 
     input pps_req_valid,
     input pps_req_ready,

@@ -115,7 +115,7 @@ module tb_bus #(
   logic                         stub_last_write  [NRC];
   logic        [          31:0] stub_last_wdata  [NRC];
 
-  logic        [`CPG_IRQ_W-1:0] irq_events;
+  logic        [`CPG_IRQ_REG_W-1:0] irq_events;
   wire                          irq;
 
   // DMA clients, driven per client and packed below

@@ -4,7 +4,7 @@
 // Register slave
 // ---------------------------------------------------------------------------
 task automatic pulse_event(int bit_index);
-  irq_events <= `CPG_IRQ_W'(1) << bit_index;
+  irq_events <= `CPG_IRQ_REG_W'(1) << bit_index;
   @(posedge clk);
   irq_events <= '0;
 endtask
@@ -27,7 +27,7 @@ task automatic clear_against_event(int bit_index, int shift, logic expected);
       // the write takes effect two edges after AWREADY rises
       @(posedge s_awready);
       repeat (shift + 1) @(posedge clk);
-      irq_events <= `CPG_IRQ_W'(1) << bit_index;
+      irq_events <= `CPG_IRQ_REG_W'(1) << bit_index;
       @(posedge clk);
       irq_events <= '0;
     end
@@ -41,7 +41,7 @@ endtask
 task automatic test_interrupts();
   int bits[4] = '{0, 5, 13, 19};
   expect_write(GLB_IRQ_ENABLE, 32'hffff_ffff, OKAY);
-  expect_read(GLB_IRQ_ENABLE, (32'd1 << `CPG_IRQ_W) - 32'd1, OKAY);
+  expect_read(GLB_IRQ_ENABLE, (32'd1 << `CPG_IRQ_REG_W) - 32'd1, OKAY);
   expect_write(GLB_IRQ_ENABLE, 0, OKAY);
   foreach (bits[i]) begin
     int b = bits[i];
@@ -760,7 +760,7 @@ task automatic test_dma_mixed();
         random_register_traffic(200);
         for (int i = 0; i < 100; i++) begin
           repeat ($urandom_range(200, 10)) @(posedge clk);
-          pulse_event($urandom_range(`CPG_IRQ_W - 1));
+          pulse_event($urandom_range(`CPG_IRQ_REG_W - 1));
         end
       join
       traffic_done = 1;

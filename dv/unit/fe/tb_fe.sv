@@ -41,7 +41,7 @@ module tb_fe #(
   wire reg_rsp_valid;
   wire [31:0] reg_rsp_rdata;
   wire reg_rsp_error;
-  wire [21:0] irq_event;
+  wire [`CPG_IRQ_REG_W-1:0] irq_event;
 
   wire l1_stream_valid;
   wire [63:0] l1_stream_index;
