@@ -1,4 +1,8 @@
-// Complex multiplier of the notch stage, operands to sums in three cycles
+// Complex multiplier of the notch stage, operands to sums in three cycles.
+//
+// The sign that a * b and a * conj(b) put on the products of b's imaginary
+// part is taken into that operand when it is registered, so the sum stage is
+// a plain three-input add with no add or subtract choice on its path.
 `include "cpg_fe_mit_defs.vh"
 
 module cpg_fe_notch_mult (
@@ -26,16 +30,16 @@ module cpg_fe_notch_mult (
   reg signed  [  DW-1:0] a_im_reg;
   reg signed  [  DW-1:0] b_re_reg;
   reg signed  [  DW-1:0] b_im_reg;
-  reg                    conjugate_reg;
+  reg signed  [    DW:0] b_im_for_re_reg;
+  reg signed  [    DW:0] b_im_for_im_reg;
   reg         [  SW-1:0] round_reg;
   reg                    valid_reg;
 
   // products
   reg signed  [2*DW-1:0] real_real_reg;
-  reg signed  [2*DW-1:0] imag_imag_reg;
-  reg signed  [2*DW-1:0] real_imag_reg;
+  reg signed  [  2*DW:0] imag_imag_reg;
+  reg signed  [  2*DW:0] real_imag_reg;
   reg signed  [2*DW-1:0] imag_real_reg;
-  reg                    conjugate_2_reg;
   reg         [  SW-1:0] round_2_reg;
   reg                    valid_2_reg;
 
@@ -43,17 +47,27 @@ module cpg_fe_notch_mult (
   reg         [  SW-1:0] re_reg;
   reg         [  SW-1:0] im_reg;
 
+  wire signed [  DW-1:0] b_im_held;
+  wire signed [    DW:0] b_im_plus;
+  wire signed [    DW:0] b_im_minus;
+
   wire signed [  SW-1:0] real_real = {real_real_reg[2*DW-1], real_real_reg};
-  wire signed [  SW-1:0] imag_imag = {imag_imag_reg[2*DW-1], imag_imag_reg};
-  wire signed [  SW-1:0] real_imag = {real_imag_reg[2*DW-1], real_imag_reg};
+  wire signed [  SW-1:0] imag_imag = imag_imag_reg;
+  wire signed [  SW-1:0] real_imag = real_imag_reg;
   wire signed [  SW-1:0] imag_real = {imag_real_reg[2*DW-1], imag_real_reg};
+
+  // b's imaginary part with the sign of each product
+  assign b_im_held  = in_conjugate ? b_im_reg : in_b_im;
+  assign b_im_plus  = {b_im_held[DW-1], b_im_held};
+  assign b_im_minus = -b_im_plus;
 
   always @(posedge clk) begin
     if (in_valid) begin
-      a_re_reg      <= in_a_re;
-      a_im_reg      <= in_a_im;
-      conjugate_reg <= in_conjugate;
-      round_reg     <= in_round;
+      a_re_reg        <= in_a_re;
+      a_im_reg        <= in_a_im;
+      round_reg       <= in_round;
+      b_im_for_re_reg <= in_conjugate ? b_im_plus : b_im_minus;
+      b_im_for_im_reg <= in_conjugate ? b_im_minus : b_im_plus;
       if (!in_conjugate) begin
         b_re_reg <= in_b_re;
         b_im_reg <= in_b_im;
@@ -74,25 +88,19 @@ module cpg_fe_notch_mult (
 
   always @(posedge clk) begin
     if (valid_reg) begin
-      real_real_reg   <= a_re_reg * b_re_reg;
-      imag_imag_reg   <= a_im_reg * b_im_reg;
-      real_imag_reg   <= a_re_reg * b_im_reg;
-      imag_real_reg   <= a_im_reg * b_re_reg;
-      conjugate_2_reg <= conjugate_reg;
-      round_2_reg     <= round_reg;
+      real_real_reg <= a_re_reg * b_re_reg;
+      imag_imag_reg <= a_im_reg * b_im_for_re_reg;
+      real_imag_reg <= a_re_reg * b_im_for_im_reg;
+      imag_real_reg <= a_im_reg * b_re_reg;
+      round_2_reg   <= round_reg;
     end
   end
 
   // a conj(b) = (ar br + ai bi) + j (ai br - ar bi)
   always @(posedge clk) begin
     if (valid_2_reg) begin
-      if (conjugate_2_reg) begin
-        re_reg <= real_real + imag_imag + round_2_reg;
-        im_reg <= imag_real - real_imag + round_2_reg;
-      end else begin
-        re_reg <= real_real - imag_imag + round_2_reg;
-        im_reg <= real_imag + imag_real + round_2_reg;
-      end
+      re_reg <= real_real + imag_imag + round_2_reg;
+      im_reg <= imag_real + real_imag + round_2_reg;
     end
   end
 

@@ -1116,9 +1116,11 @@ task automatic test_stats;
 endtask
 
 // Hold the core clock in the middle of a statistics window, so that the
-// sample FIFO overflows there. Past about 120 fe_clk cycles the gap fill
-// itself overflows the FIFO again, so the filled counts form two runs, which
-// the model places from the window.
+// sample FIFO overflows there. The mitigation chain takes six cycles for a
+// count that pushes a present sample out of its delay line, so once more than
+// a few counts were dropped, refilling them overflows the FIFO again and the
+// filled counts form two runs, which the model places from the window. A hold
+// of 20 fe_clk cycles drops few enough to give one run.
 task automatic stats_overflow(input integer hold);
   longint        first;
   logic   [31:0] gap_before;
@@ -1146,7 +1148,7 @@ task automatic stats_overflow(input integer hold);
             first,
             u_l1.count,
             gap_after - gap_before,
-            hold <= 120 ? "exact" : "cascade"
+            hold <= 20 ? "exact" : "cascade"
             ));
   check_options = {check_options, $sformatf(" --lost %0d %0d", first - 64, u_l1.count + 64)};
   windows(1);
@@ -1183,7 +1185,7 @@ task automatic test_stats_track;
     run_to(u_l1.count + 2000);
     collect_records();
   end
-  stats_overflow(110);
+  stats_overflow(20);
   collect_records();
   windows(2);
   collect_records();
