@@ -177,6 +177,50 @@ L5). cpg_pred wakes a resting target as soon as software writes its ring's TAIL
 and keeps up to four reads in flight, so every target is served in time even
 when all of them are given a segment at once.
 
+Pulse blanking and notch filtering
+----------------------------------
+
+Pulses (DME and TACAN on L5, radars, the spacecraft's own transmitters) and
+narrowband tones reach us through the same sidelobes as the signals. Each band
+therefore gets one mitigation chain in cpg_fe: a pulse blanker, two adaptive
+notch stages in series and a requantizer back to the 4-bit code. With every
+stage off the chain hands each code through unchanged, which is its reset
+state, so everything downstream works as before.
+
+The chain sits on the core side between the gap fill and every consumer of the
+count, and works at the band rate (40.92 Msps on both bands, before the L1 pair
+sums), so a notch can sit anywhere in the band. Samples, counts, gap flags and
+the restart flag of an fe reset travel through it together, so a block boundary
+is the same count for the chain as for the ring writer, and after an fe reset
+nothing of the new count is filtered with old state. The core clock gives 8.8
+cycles per sample, and we let the chain take a present sample every six cycles
+and a missing count in one, which leaves each notch stage time to close its
+recursion over several cycles with shared multipliers.
+
+The blanker detects pulses on the raw levels and holds the samples in a delay
+line of 15 counts, so a window can open up to 15 samples before the first
+pulse sample. A window that stays open too long is closed by force (overload),
+and blanking stays off until the input has been quiet for a while, so a tone
+near the threshold cannot blank the band out. A blanked sample reaches the
+correlators as zero and keeps its block valid.
+
+Each notch stage is a complex one-pole, one-zero filter whose zero follows the
+strongest tone by an LMS update. Its update runs one sample late, which the
+specification makes part of the rule, so the model follows the RTL bit for bit.
+On a blanked sample a stage coasts, so a locked notch keeps turning in phase
+with its tone through a pulse. A stage is applied (its output replaces its
+input) only from a block start at which its zero has come close enough to the
+unit circle, so the output never switches inside a block. The second stage
+adapts on the first stage's output and finds a second tone. The requantizer
+scales the result back into the 4-bit code, by a fixed gain or one that steps
+at block starts from the magnitude of present, unblanked samples.
+
+Software stages a configuration per band and puts it in force with APPLY at a
+named block of the band, so every change is exact. The chain sends a summary of
+every block (blanked, each stage applied, overload), and the time base hands
+the summaries of the blocks since the previous epoch to the measurement record,
+which carries four flags per band in its header.
+
 Budgets
 -------
 
@@ -203,6 +247,10 @@ Budgets
      - up to 36 dumps per block period
      - one dump per 64 cycles
      - under 15%
+   * - mitigation chain
+     - one present sample per 6 cycles per band
+     - 8.8 cycles per sample at 40.92 Msps
+     - 68%, the crossing FIFO takes up the rest
    * - discriminator records
      - 36,000 records of 128 bytes per second at 1-ms integrations
      - 5.7 GB/s AXI4 master

@@ -343,3 +343,78 @@ feature.
      - START and HANDOVER set the word in force at once and clear any pending
        word. Only AIDING makes a pending word.
      - ``top_aiding_restart_*`` (a START after a vector run with an AIDING pending behind it, gating of every integration equal to the model), ``top_aiding_handover_l1``, ``loop_aiding_pending*``, ``aiding_directed*`` and ``chan_aiding_handover*``.
+
+Pulse blanking and notch filtering
+----------------------------------
+
+The plan for pulse blanking and adaptive notch filtering was reviewed on its
+own, with the requirements, the plan and the interface specification of the
+front end, time base and measurements as they stood before the feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The fe restart is raised where entries leave the crossing, while the
+       PRE delay line and the pipeline still hold about 15 samples of the old
+       count. After an hour (count near 1.47e11) an fe reset restarts the
+       epoch tracker at 0, old counts then reach the streams, the tracker
+       steps to an epoch above 1.47e11 and no record is written for an hour.
+       Taking the restart at the chain's output instead filters counts 0 to
+       14 with the old zero, internal value and window.
+     - critical
+     - The restart flag travels with its sample through the chain, each
+       stage clears at the flagged sample, and every consumer of the count,
+       block marks and restart takes them at the chain's output.
+     - ``mit_restart_line`` (a restart with samples in the delay line after a
+       large count, every mitigated sample equal to the model across the
+       break), ``fe_blank_restart``, ``fe_notch_restart``, the chain proof
+       ``fe_chain`` (every count leaves once, in order, with its restart
+       flag), ``top_mit_fe_reset_*`` (records resume on the new count).
+   * - A tone near THRESHOLD puts half the samples above it. The window
+       reaches MAX_RUN and closes, the next sample below re-arms the blanker,
+       and the next one above opens a window that reaches PRE samples back:
+       100% blanked, an overload every 25 us.
+     - major
+     - After an overload blanking stays off until RELEASE consecutive samples
+       fall below THRESHOLD, and the reach-back never passes the end of an
+       overload or a restart.
+     - ``fe_blank_tone_at`` and ``fe_blank_tone_below`` (tone at and near
+       THRESHOLD, blanked share bounded, overload counts and samples equal to
+       the model), ``fe_blank_run_release``, ``mit_blank_threshold``.
+   * - With blanked samples fed to the notch as 0, a 400-sample window
+       shrinks a locked K = 8 notch's internal value to 0.21 of itself, and
+       the tone leaks out afterwards. At 3,000 windows a second the notch
+       depth is capped at 22 dB.
+     - major
+     - A blanked sample makes the stage coast: its internal value becomes
+       ``z d`` and ``z`` takes no update.
+     - ``fe_notch_blanked``, ``mit_coast`` (tone and pulses together, the
+       residual tone power printed, every sample equal to the model), the
+       pulse-and-tone run of ``make mit-figures``.
+   * - A mean over all counts of a block counts missing, gap and blanked
+       samples as 0. L5 valid low for 5 ms steps the AUTO gain up 200 times to
+       its limit, and 20% blanking biases the gain up 1.9 dB.
+     - major
+     - The AUTO gain sums magnitude and count over present, unblanked samples
+       only and holds the gain when the count is below MIN.
+     - ``fe_requant_held`` (long missing runs and heavy blanking, every block
+       below MIN held), ``fe_requant_auto``, ``mit_auto_gain``.
+   * - Changing K in ADAPT with ``d`` kept breaks the tone estimate
+       ``2^-K p``: K 8 to 4 on a full-scale tone makes the output about 15
+       times full input for some 90 samples, and K 4 to 8 lets the tone
+       through for about 256 samples.
+     - minor
+     - A change of K keeps ``z`` and shifts ``d`` by the change in K.
+     - ``fe_notch_k_change`` (three changes each way on an applied notch,
+       every sample equal to the model), ``mit_k_change``.
+   * - A pending APPLY names a block in the old count, and after a time break
+       the new count reaches that block much later or never.
+     - minor
+     - A time break cancels a pending APPLY, and ``CANCELLED`` shows it.
+     - ``mit_apply_cancel``, ``fe_mit_off`` (a cancel at the fe level), the
+       checker's rule that a restart drops the pending APPLY.
