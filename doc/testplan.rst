@@ -291,6 +291,80 @@ Every test runs in both builds on a fixed seed. The names below are the
      - One record from a band port through a tracking channel and its loop,
        bit for bit with the model. ``make netlist-test`` runs it on the
        netlists.
+   * - ``top_mit_tone``
+     - Channel 0 (and L5 channel 24) at 40 dB-Hz for 6 ms with a CW at J/N
+       10 dB from 1.5 ms (L1 at +0.4 MHz, L5 at -1.2 MHz from 2 ms) and a
+       second L1 CW at J/N 6 dB and -2.1 MHz from 2.5 ms, the gain loop taken
+       as settled with the tones on. An APPLY two blocks after ``BLOCK`` puts
+       both L1 stages in ADAPT (K = 6, M = 18 and K = 5, M = 17) with the
+       requantizer in AUTO, and L5 stage 0 in ADAPT (K = 5, M = 16) with a
+       fixed gain of 2.0. The model runs every band sample through its chain
+       before it forms the streams.
+     - Each stage applied from a block start after its tone's onset, with
+       MIT_NOTCH; every record bit for bit with the model, the header's
+       mitigation flags included; every record from count 90,000 within
+       0.05 chip and 25 Hz of the truth and not LOST; in-force words,
+       ``MIT_FORCE_BLOCK``, ``MIT_APPLY_STATUS``, ``MIT_GAIN``,
+       ``MIT_STATUS``, ``MIT_NOTCH_STATE_Z`` and ``MIT_NOTCH_ZMAG``, read
+       every 20,000 cycles and at the end, equal to the model for a count the
+       chain can have reached at the read (from 64 counts before
+       ``FE_COUNT`` to the band port's count); at the end each zero within
+       the notch's width (2^-K 13 MHz) of its tone and ``|z|^2`` at least 0.5.
+   * - ``top_mit_pulses``
+     - The same channels for 5 ms through pairs of Gaussian pulses 12 us
+       apart and 30 dB above the noise (L1 2 us wide at 4,000 pairs per
+       second, L5 3.5 us at 6,000, as DME), and one burst per band of 22 us
+       (L1) and 29 us (L5) at 35 dB. The blanker runs with ``THRESHOLD``
+       392, ``PRE`` 8 (15 on L5), ``POST`` 24 (40), ``MAX_RUN`` 400 and
+       ``RELEASE`` 64.
+     - Windows with their reach-back, each burst closed by force with its
+       hold and MIT_OVERLOAD; every record and its BLANKED and OVERLOAD
+       flags bit for bit with the model, and within 0.05 chip and 25 Hz of
+       the truth; ``MIT_BLANKED``, ``MIT_PULSES`` and ``MIT_OVERLOADS`` read
+       back to back over the first 400 counts of the L1 burst, each equal to
+       the model for a count the chain can have reached, so a sample counted
+       before it leaves the delay line fails.
+   * - ``top_mit_search``
+     - ``top_search_l1`` with a CW at J/N 20 dB and +1.1 MHz on L1 from count
+       0, the gain loop settled on it, and stage 0 in ADAPT with the
+       requantizer in AUTO from a gain of 4.0, put in force two blocks after
+       ``BLOCK``. In the L1/L5 build the L5 port carries noise and its chain
+       stays at reset.
+     - All 32 record words equal to the model running the chain; peak 0 on
+       the satellite's hypothesis and bin (without the chain the model's
+       peak lies on the tone); stage 0 applied over the whole search; slot
+       ``STATUS``, ``RESULT_NEXT`` and SEARCH_DONE.
+   * - ``top_mit_fe_reset``
+     - The channels tracked with the blanker and stage 0 in ADAPT against a
+       tone and pulses on each band, an APPLY pending for L1 block 100,000
+       (L5 block 200,000), then an fe reset alone once the band port has
+       passed count 196,000 and the records so far are checked (at about
+       count 198,500, L1 block 96), with present samples in the delay line.
+       The count cannot be started higher, because it restarts at 0 and no
+       register sets it. On the new count an APPLY two blocks after
+       ``BLOCK`` changes ``K`` (6 to 5 on L1, 5 to 7 on L5, where the
+       requantizer also goes to AUTO) and the blanker, and time and START
+       are set again, for 5 ms.
+     - Records before the reset bit for bit, and after it on the new count
+       with every stage cleared at the restart count and the configuration
+       in force kept; CANCELLED and FORCED after the reset; the new APPLY
+       accepted against the new count although the old count stood 96 L1
+       blocks further on; ADAPT to ADAPT with a change of ``K``; the status
+       words on both counts and the registers at the end as in
+       ``top_mit_tone``, the counters carrying on across the reset.
+   * - ``top_mit_regs``
+     - Every mitigation register of each band of the build at reset, the
+       unmapped offsets and read-only words, every field at and past its
+       limits, bits outside the fields, a random configuration staged and put
+       in force two blocks ahead, APPLYs for a block already begun and for
+       one 2^31 + 1 blocks back, and a pending APPLY replaced by a nearer one,
+       kept through a refused one and joined by a word staged while it waits.
+       In the L1 build nine offsets of the L5 block are read and written.
+     - SLVERR with nothing changed for every refused write, OKAY for a
+       refused APPLY; bits outside the fields read 0; in-force words,
+       ``MIT_FORCE_BLOCK`` and ``MIT_APPLY_STATUS`` (PENDING, REFUSED and
+       FORCED) at each step; ``MIT_APPLY`` reads the last accepted block;
+       SLVERR for every access to the L5 block in the L1 build.
 
 The search and handover tests run in one build each, because their cost is in
 the search itself, except the late handover, which runs in both builds with an
@@ -1173,6 +1247,26 @@ after the command's block and have not been applied.
        ``chan_enable`` set; scalar channel 1 goes to LOST with ``LOSSES`` 1
        and its records stop.
      - V4
+   * - ``top_aiding_dump_edge``
+     - Every AIDING names a block in which its channel closes a dump. The
+       codes are placed so that three of these dumps (four in the L1/L5
+       build) fall on the first sample of their block, where every sample of
+       the integration lies in the block before. Channel 0 goes to ``CODE`` 1
+       and ``CARRIER`` 2 at such a block and back to scalar by an AIDING with
+       NEXT two blocks before its dump. Channel 1 goes to ``CODE`` 1, then at
+       its edge block, named two blocks ahead, to ``CARRIER`` 2 with the DLL
+       back on, then to scalar. Channel 2 goes to ``CODE`` 1 and ``CARRIER``
+       2 and comes back at its edge block. L5 channel 24 goes over at its
+       edge block and comes back by a command written in the L1 block after
+       its previous dump, about when the loop takes that dump. No segment is
+       queued. About 9 ms.
+     - The new word from the integration whose last dump is in the named
+       block on and the old word in the one before, each way, with the
+       gating bits and offset part of every record; every edge dump on its
+       block's first sample (checked in the model run); ``RESULT`` 0x104,
+       ``LAST_BLOCK``, the pending word in the loop's ``AIDING`` and
+       ``LSTAT``; the measurement records.
+     -
 
 All nine runs (the eight above and ``top_aiding_handover_l1`` below) passed
 with ``make test TESTS_ONLY="top_aiding_*" JOBS=2``, each in 41 to 90 s on the

@@ -554,6 +554,22 @@ top_aiding_handover_l1_TOP := tb_top
 top_aiding_handover_l1_ARGS := +test=handover +aiding_word=10 +reset_sync_edges=2 +max_cycles=10000000
 top_aiding_handover_l1_SEED := 149
 
+# AIDING commands that name the block of a dump, three of them a dump on the
+# block's first sample. The dispatch knows the scenario through aiding_switch.
+TESTS += top_aiding_dump_edge_l1
+top_aiding_dump_edge_l1_FILES := dv/tb/files_l1.f
+top_aiding_dump_edge_l1_TOP := tb_top
+top_aiding_dump_edge_l1_ARGS := +test=aiding_switch +aiding_case=dump_edge +reset_sync_edges=2 +max_cycles=6000000
+top_aiding_dump_edge_l1_SEED := 150
+top_aiding_dump_edge_l1_TIMEOUT := 1200
+
+TESTS += top_aiding_dump_edge_l1l5
+top_aiding_dump_edge_l1l5_FILES := dv/tb/files_l1l5.f
+top_aiding_dump_edge_l1l5_TOP := tb_top
+top_aiding_dump_edge_l1l5_ARGS := +test=aiding_switch +aiding_case=dump_edge +reset_sync_edges=2 +max_cycles=6000000
+top_aiding_dump_edge_l1l5_SEED := 161
+top_aiding_dump_edge_l1l5_TIMEOUT := 1200
+
 # A handover 4 s after its search takes 1.45 billion core cycles, hours of
 # simulation, so it runs through its own target, make test-handover-4s.
 # HANDOVER_LONG_MS runs a shorter gap through the same target.
@@ -620,3 +636,78 @@ top_vector_loop_l1l5_TOP := tb_top
 top_vector_loop_l1l5_ARGS := +test=vector_loop +reset_sync_edges=2 +mem_read_latency=512 +max_cycles=30000000
 top_vector_loop_l1l5_SEED := 96
 top_vector_loop_l1l5_TIMEOUT := 3600
+
+# Mitigation chain: tracking through a tone's onset and through pulses, a
+# search under a tone, an fe reset with samples in the delay line, and the
+# registers
+
+TESTS += top_mit_tone_l1
+top_mit_tone_l1_FILES := dv/tb/files_l1.f
+top_mit_tone_l1_TOP := tb_top
+top_mit_tone_l1_ARGS := +test=mit_tone +reset_sync_edges=2 +end_count=239000 +max_cycles=3500000
+top_mit_tone_l1_SEED := 151
+top_mit_tone_l1_TIMEOUT := 1200
+
+TESTS += top_mit_tone_l1l5
+top_mit_tone_l1l5_FILES := dv/tb/files_l1l5.f
+top_mit_tone_l1l5_TOP := tb_top
+top_mit_tone_l1l5_ARGS := +test=mit_tone +reset_sync_edges=2 +end_count=239000 +max_cycles=3500000
+top_mit_tone_l1l5_SEED := 152
+top_mit_tone_l1l5_TIMEOUT := 1200
+
+TESTS += top_mit_pulses_l1
+top_mit_pulses_l1_FILES := dv/tb/files_l1.f
+top_mit_pulses_l1_TOP := tb_top
+top_mit_pulses_l1_ARGS := +test=mit_pulses +reset_sync_edges=2 +watch_count=109950 +end_count=198000 +max_cycles=3000000
+top_mit_pulses_l1_SEED := 153
+top_mit_pulses_l1_TIMEOUT := 1200
+
+TESTS += top_mit_pulses_l1l5
+top_mit_pulses_l1l5_FILES := dv/tb/files_l1l5.f
+top_mit_pulses_l1l5_TOP := tb_top
+top_mit_pulses_l1l5_ARGS := +test=mit_pulses +reset_sync_edges=2 +watch_count=109950 +end_count=198000 +max_cycles=3000000
+top_mit_pulses_l1l5_SEED := 154
+top_mit_pulses_l1l5_TIMEOUT := 1200
+
+TESTS += top_mit_search_l1
+top_mit_search_l1_FILES := dv/tb/files_l1.f
+top_mit_search_l1_TOP := tb_top
+top_mit_search_l1_ARGS := +test=mit_search +reset_sync_edges=2 +max_cycles=6000000
+top_mit_search_l1_SEED := 155
+top_mit_search_l1_TIMEOUT := 1800
+
+TESTS += top_mit_search_l1l5
+top_mit_search_l1l5_FILES := dv/tb/files_l1l5.f
+top_mit_search_l1l5_TOP := tb_top
+top_mit_search_l1l5_ARGS := +test=mit_search +reset_sync_edges=2 +max_cycles=6000000
+top_mit_search_l1l5_SEED := 156
+top_mit_search_l1l5_TIMEOUT := 1800
+
+# The fe reset comes once the band port has passed count 196,000 (4.8 ms) and
+# the records so far are checked, at about count 198,500, and the run ends
+# 5 ms into the new count
+TESTS += top_mit_fe_reset_l1
+top_mit_fe_reset_l1_FILES := dv/tb/files_l1.f
+top_mit_fe_reset_l1_TOP := tb_top
+top_mit_fe_reset_l1_ARGS := +test=mit_fe_reset +reset_sync_edges=2 +reset_count=196000 +end_count=198000 +max_cycles=6000000
+top_mit_fe_reset_l1_SEED := 157
+top_mit_fe_reset_l1_TIMEOUT := 1800
+
+TESTS += top_mit_fe_reset_l1l5
+top_mit_fe_reset_l1l5_FILES := dv/tb/files_l1l5.f
+top_mit_fe_reset_l1l5_TOP := tb_top
+top_mit_fe_reset_l1l5_ARGS := +test=mit_fe_reset +reset_sync_edges=2 +reset_count=196000 +end_count=198000 +max_cycles=6000000
+top_mit_fe_reset_l1l5_SEED := 158
+top_mit_fe_reset_l1l5_TIMEOUT := 1800
+
+TESTS += top_mit_regs_l1
+top_mit_regs_l1_FILES := dv/tb/files_l1.f
+top_mit_regs_l1_TOP := tb_top
+top_mit_regs_l1_ARGS := +test=mit_regs +reset_sync_edges=2 +max_cycles=2000000
+top_mit_regs_l1_SEED := 159
+
+TESTS += top_mit_regs_l1l5
+top_mit_regs_l1l5_FILES := dv/tb/files_l1l5.f
+top_mit_regs_l1l5_TOP := tb_top
+top_mit_regs_l1l5_ARGS := +test=mit_regs +reset_sync_edges=2 +max_cycles=2000000
+top_mit_regs_l1l5_SEED := 160

@@ -5,7 +5,7 @@ import numpy as np
 
 from .loop import LoopChannel, LoopChannelConfig, coefficients
 from .nco import BAND_L1, BAND_L5, BLOCK
-from .records import Entry, Expected, compare, read_records
+from .records import MIT_SHIFT, Entry, Expected, compare, read_records
 from .scenario import SatelliteSpec, Scenario, ScenarioSpec, bit_periods
 from .signal import TRACK_RATE
 from .topcorner import (assist_symbols, assistance_ring, check_corner, check_loop_registers, corner_spec,
@@ -319,6 +319,10 @@ def expected_records(folder, start_block, last_count, invalid_counts=()):
     """Run the model over the scenario and return the expected records by epoch."""
     spec = ScenarioSpec.load(os.path.join(folder, "scenario.json"))
     scenario = Scenario(spec)
+    if os.path.exists(os.path.join(folder, "mit.json")):
+        # band samples through the mitigation chain
+        from .topmit import ChainedScenario, load_plan
+        scenario = ChainedScenario(spec, load_plan(folder))
     tracked = []
     for index, item in enumerate(spec.satellites):
         band = item.band
@@ -408,8 +412,12 @@ def pull_in(errors, limit):
     return outside[-1] + 1 if outside[-1] + 1 < len(errors) else None
 
 
-def header_check(start_block, first_epoch):
-    """Receiver time and flags of a record's header."""
+def header_check(start_block, first_epoch, mitigation=None):
+    """Receiver time and flags of a record's header.
+
+    mitigation maps an epoch number to its mitigation flags (records.epoch_mitigation). Without it the
+    chains are taken as at reset, where every block summary is zero.
+    """
 
     def check(record, item):
         cases = []
@@ -421,6 +429,9 @@ def header_check(start_block, first_epoch):
             mask = 3
         if (record.flags & mask) != flags:
             cases.append((record.epoch, "header flags", hex(flags), hex(record.flags)))
+        mit = (mitigation or {}).get(record.epoch, 0)
+        if record.flags >> MIT_SHIFT != mit:
+            cases.append((record.epoch, "mitigation flags", hex(mit), hex(record.flags >> MIT_SHIFT)))
         if value is not None and (record.seconds, record.subsecond) != value:
             cases.append((record.epoch, "receiver time", f"{value[0]} s + {value[1]:#x}",
                           f"{record.seconds} s + {record.subsecond:#x}"))
@@ -442,7 +453,8 @@ def check_records(folder, start_block, records_path, last_count, bias_limit=None
     channels = CHANNELS[spec.build]
     records = [record for record in read_records(records_path, channels)
                if first_count <= record.count < last_count]
-    cases = compare(records, list(expected.values()), channels, header_check(start_block, first_epoch))
+    mitigation = scenario.epoch_flags(sorted(expected)) if hasattr(scenario, "epoch_flags") else None
+    cases = compare(records, list(expected.values()), channels, header_check(start_block, first_epoch, mitigation))
     wanted = sorted(epoch for epoch, item in expected.items() if item.entries)
     got = sorted(record.epoch for record in records)
     missing = [epoch for epoch in wanted if epoch not in got
