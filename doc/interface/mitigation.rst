@@ -144,10 +144,14 @@ On a present sample that is not blanked, in ADAPT mode:
     d   = d'
 
 So the zero used at a sample holds the updates of every earlier sample but the
-last one. The product ``e`` has 16 fraction bits and the zero 22, so the step
+last one. Near a tone of amplitude ``A`` levels the update settles with a time
+constant of about ``2^(M - K) / A^2`` samples, so ``M`` suits one loading of
+the quantizer. The reset value ``M = 22`` applies a 20-dB tone within about
+1 ms at the loading the model's figures use. The product ``e`` has 16 fraction bits and the zero 22, so the step
 size is ``2^-M`` in the terms of the plan (``z <- z + 2^-M y conj(d)``) and
 ``M`` runs from 6 to 40. A refused update is counted. Each of the ``sat``
-operations that clamps a part counts one saturation of the stage.
+operations that clamps a part counts one saturation of the stage, on every
+present sample and also while the stage is not applied.
 
 In FIXED mode the steps up to ``y`` run with the programmed zero. No update is
 formed, so ``z = zn = zp * 2^8`` always and no update is refused.
@@ -194,7 +198,9 @@ next block start, with ``n >= MIN``, it compares ``8 S`` with ``TARGET * n``.
 If ``8 S`` is larger, ``g`` drops by ``max(g >> 5, 1)``, and if smaller it grows
 by the same step, within 1 to 4,095. Otherwise ``g`` stays. The sums then
 start again. A block with ``n < MIN`` leaves ``g`` as it is, so missing
-samples, gaps and blanking never drive the gain. The sums of a block cut short
+samples, gaps and blanking never drive the gain. At the first count of an
+applied configuration the sums are dropped before the block-start step, so
+the block before an APPLY never steps the gain. The sums of a block cut short
 by a restart or an APPLY are dropped.
 
 Order at one count
@@ -316,13 +322,13 @@ The staged configuration is at ``0x00`` to ``0x34``, and the same words at
      - ``MIT_BLANK_RUN``
      - RW
      - bits 15:0 ``MAX_RUN``, bits 31:16 ``RELEASE``, in samples
-     - ``0x01000400``
+     - ``0x01001000`` (MAX_RUN 4,096, RELEASE 256)
    * - ``0x10``, ``0x20``
      - ``MIT_NOTCH_CTRL`` 0, 1
      - RW
      - bits 1:0 ``MODE`` (0 OFF, 1 ADAPT, 2 FIXED, 3 refused), bits 7:4 ``K``
        (2 to 8), bits 13:8 ``M`` (6 to 40)
-     - ``0x00001260`` (OFF, K = 6, M = 18)
+     - ``0x00001660`` (OFF, K = 6, M = 22)
    * - ``0x14``, ``0x24``
      - ``MIT_NOTCH_Z`` 0, 1
      - RW
@@ -438,7 +444,7 @@ Example
 -------
 
 A CW at 0.4 MHz on L1 with the blanker off: software writes
-``MIT_NOTCH_CTRL`` 0 with ADAPT, K = 6 and M = 18, reads ``BLOCK`` of the L1
+``MIT_NOTCH_CTRL`` 0 with ADAPT, K = 6 and M = 22, reads ``BLOCK`` of the L1
 band as ``c`` and writes ``c + 2`` to ``MIT_APPLY``. From the first count of
 block ``c + 2`` stage 0 adapts from ``zp = 0``. Once ``|z|^2`` has reached 0.5,
 the stage is applied from the next block start, ``MIT_NOTCH`` pulses and

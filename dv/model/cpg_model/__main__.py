@@ -126,6 +126,25 @@ def main(argv=None):
     vector_check.add_argument("--first-epoch", type=int, default=0)
     vector_check.add_argument("--from-count", type=int, default=0, help="closed loop: first count judged")
 
+    mit = commands.add_parser("mit-vectors", help="write the vectors of one mitigation stage")
+    mit.add_argument("--stage", choices=("blank", "notch", "requant"), required=True)
+    mit.add_argument("--seed", type=int, default=1)
+    mit.add_argument("--out", required=True)
+    mit.add_argument("--length", type=int, default=20000, help="counts")
+    mit.add_argument("--band", choices=("L1", "L5"), default="L1", help="block size of the stage")
+    mit.add_argument("--tone-mhz", type=float, default=0.4)
+    mit.add_argument("--tone-amp", type=float, default=4.0, help="tone amplitude in levels")
+    mit.add_argument("--noise", type=float, default=2.0, help="noise deviation per part in levels")
+    mit.add_argument("--pulses", type=int, default=20)
+    mit.add_argument("--pulse-len", type=int, default=30, help="longest pulse in counts")
+    mit.add_argument("--pulse-amp", type=float, default=14.0, help="pulse amplitude in levels")
+    mit.add_argument("--missing", type=int, default=10, help="runs of missing counts")
+    mit.add_argument("--missing-len", type=int, default=40, help="longest run of missing counts")
+    mit.add_argument("--restarts", type=int, default=2)
+    mit.add_argument("--configs", type=int, default=4, help="configuration changes at random block starts")
+    mit.add_argument("--start-count", type=int, default=0)
+    mit.add_argument("--wide", action="store_true", help="notch and requantizer inputs over the 16-bit range")
+
     arguments = parser.parse_args(argv)
     if arguments.command == "lane-cases":
         from .lanecase import write_cases
@@ -195,6 +214,15 @@ def main(argv=None):
         from .vector import check_vector
         return check_vector(arguments.dir, arguments.records, arguments.last_count, arguments.first_epoch,
                             arguments.from_count)
+    if arguments.command == "mit-vectors":
+        from .mitigation import Scenario, write_stage_vectors
+        scenario = Scenario(length=arguments.length, band=arguments.band, tone_mhz=arguments.tone_mhz,
+                            tone_amp=arguments.tone_amp, noise=arguments.noise, pulses=arguments.pulses,
+                            pulse_len=arguments.pulse_len, pulse_amp=arguments.pulse_amp,
+                            missing=arguments.missing, missing_len=arguments.missing_len,
+                            restarts=arguments.restarts, configs=arguments.configs,
+                            start_count=arguments.start_count, wide=arguments.wide)
+        return write_stage_vectors(arguments.stage, arguments.seed, arguments.out, scenario)
     return 2
 
 
