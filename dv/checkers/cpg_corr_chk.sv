@@ -373,8 +373,21 @@ module cpg_corr_lane_dp_chk (
     end
   end
 
+  // The datapath is reset by a time break, and no dump may leave until the next turn
+  bit broken;
+
+  always @(posedge clk) begin
+    if (!rst_n) broken <= 1'b1;
+    else if (load) broken <= 1'b0;
+  end
+
+  // The stage flags past the reset ones still carry the abandoned turn's last
+  // samples for four cycles after a time break. Those sums are never saved or
+  // dumped, so the sample rules skip them.
+  wire live9 = active9_reg && !broken;
+
   // The sample in stage 9 is the next one of the channel, counted since its start
-  wire epoch_sample = active9_reg && pend_valid_reg && next_index[channel] == pend_index_reg;
+  wire epoch_sample = live9 && pend_valid_reg && next_index[channel] == pend_index_reg;
 
   close_on_epoch_sample :
   assert property (@(posedge clk) disable iff (!rst_n) close9 |-> epoch_sample)
@@ -387,7 +400,7 @@ module cpg_corr_lane_dp_chk (
 
   counted_since_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active9_reg |-> next_index[channel] ==
+      live9 |-> next_index[channel] ==
           {block, 10'd0} + 64'(stage_count_reg[8*`CPG_CORR_TURN_W+:`CPG_CORR_TURN_W]) - `CPG_CORR_LAG)
   else $error("channel %0d summed sample %0d out of order", channel, next_index[channel]);
 
@@ -424,14 +437,6 @@ module cpg_corr_lane_dp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       close9 && !gen_enable |-> pend_index_reg < stop_index)
   else $error("channel %0d STOP at %0d sent the dump at %0d", channel, stop_index, pend_index_reg);
-
-  // The datapath is reset by a time break, and no dump may leave until the next turn
-  bit broken;
-
-  always @(posedge clk) begin
-    if (!rst_n) broken <= 1'b1;
-    else if (load) broken <= 1'b0;
-  end
 
   no_dump_after_break :
   assert property (@(posedge clk) disable iff (!rst_n) broken |-> !dump_valid)

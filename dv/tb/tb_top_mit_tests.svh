@@ -20,11 +20,11 @@
   localparam [31:0] MIT_RESET[MIT_STAGED_WORDS] = '{
       32'h0000_0000,
       32'd200,
-      32'h0100_0400,
-      32'h0000_1260,
+      32'h0100_1000,
+      32'h0000_1660,
       32'h0000_0000,
       32'h4000_8000,
-      32'h0000_1260,
+      32'h0000_1660,
       32'h0000_0000,
       32'h4000_8000,
       32'h0000_1000,
@@ -120,7 +120,7 @@
     end
     while (u_l1.count < last)
       for (integer band = 0; band <= L5_EN; band++)
-        for (integer offset = 8'h80; offset <= 8'h88; offset += 4) log_mit_word(band, 8'(offset));
+        for (integer offset = 'h80; offset <= 'h88; offset += 4) log_mit_word(band, 8'(offset));
   endtask
 
   // The status words every 20,000 core cycles on the way
@@ -201,6 +201,8 @@
     longint      last_count;
     longint      count;
     longint      reset_at;
+    logic [31:0] gap_before;
+    logic [31:0] dropped;
 
     open_mit_case("fe_reset");
     if (!$value$plusargs("reset_count=%d", reset_count)) reset_count = 196000;
@@ -228,6 +230,7 @@
     // the reset, the time break and the pending APPLY cancelled
     records_file = $fopen("records.hex", "w");
     mit_log = $fopen("mitregs.log", "w");
+    u_axil.read(REG_FE_GAP, gap_before);
     reset_at = u_l1.count;
     fe_reset(4);
     wait_fe(300);
@@ -235,6 +238,14 @@
     read_fe_count(count);
     if (count > u_l1.count || count < u_l1.count - 64)
       fail($sformatf("count %0d after the fe reset, band port at %0d", count, u_l1.count));
+
+    // The new counts written while the crossing was held are dropped, so the
+    // restart entry carries count FE_DROPPED. A gap filled since then would
+    // mean a later drop, which the model does not follow.
+    u_axil.read(REG_FE_DROPPED, dropped);
+    u_axil.read_check(REG_FE_GAP, gap_before);
+    if (dropped > 64) fail($sformatf("FE_DROPPED %0d after the fe reset", dropped));
+    $display("%t fe reset at count %0d, restart at new count %0d", $realtime, reset_at, dropped);
     for (integer band = 0; band <= L5_EN; band++)
       u_axil.read_check(mit_reg(band, MIT_APPLY_STATUS), MIT_CANCELLED | MIT_FORCED);
     u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
@@ -251,7 +262,8 @@
     log_mit_registers();
     $display("%t %0d records collected in all up to count %0d", $realtime, records_seen, u_l1.count);
     run_mit_model($sformatf({"check --dir . --block %0d --records records.hex --last-count %0d --first-epoch 0",
-                             " --registers mitregs.log --reset-count %0d"}, start_block, last_count, reset_at));
+                             " --registers mitregs.log --reset-count %0d --restart-count %0d"}, start_block,
+                            last_count, reset_at, dropped));
     finish();
   endtask
 
@@ -368,8 +380,8 @@
     u_axil.read_check(mit_reg(band, MIT_APPLY), 32'h0);
     u_axil.read_check(mit_reg(band, MIT_APPLY_STATUS), 32'h0);
     u_axil.read_check(mit_reg(band, MIT_FORCE_BLOCK), 32'h0);
-    for (integer offset = 8'h80; offset <= 8'hB4; offset += 4)
-      u_axil.read_check(mit_reg(band, 8'(offset)), offset == MIT_GAIN ? 32'd256 : 32'h0);
+    for (integer offset = 'h80; offset <= 'hB4; offset += 4)
+      u_axil.read_check(mit_reg(band, 8'(offset)), offset == integer'(MIT_GAIN) ? 32'd256 : 32'h0);
 
     // offsets outside the map and read-only words
     for (integer word = 0; word < MIT_HOLE_WORDS; word++) begin
@@ -432,7 +444,7 @@
     u_axil.read_check(mit_reg(band, MIT_APPLY_STATUS), MIT_PENDING);
     u_axil.read_check(mit_reg(band, MIT_APPLY), block + 2);
     check_in_force(band, MIT_RESET);
-    wait_band_block(band, block + 3);
+    wait_band_block(band, longint'(block) + 3);
     u_axil.read_check(mit_reg(band, MIT_APPLY_STATUS), MIT_FORCED);
     u_axil.read_check(mit_reg(band, MIT_FORCE_BLOCK), block + 2);
     check_in_force(band, first);
@@ -449,7 +461,7 @@
     u_axil.write(mit_reg(band, MIT_APPLY), block + 32'h8000_0002);
     u_axil.read_check(mit_reg(band, MIT_APPLY_STATUS), MIT_REFUSED | MIT_FORCED);
     u_axil.read_check(mit_reg(band, MIT_APPLY), accepted);
-    wait_band_block(band, block + 2);
+    wait_band_block(band, longint'(block) + 2);
     check_in_force(band, first);
 
     // a pending APPLY replaced by a nearer one; a refused write keeps it
@@ -466,7 +478,7 @@
     // a word staged while the APPLY is pending goes into force with it
     second[1] = 32'd333;
     u_axil.write(mit_reg(band, 8'h04), second[1]);
-    wait_band_block(band, block + 8);
+    wait_band_block(band, longint'(block) + 8);
     u_axil.read_check(mit_reg(band, MIT_APPLY_STATUS), MIT_REFUSED | MIT_FORCED);
     u_axil.read_check(mit_reg(band, MIT_FORCE_BLOCK), block + 3);
     check_in_force(band, second);

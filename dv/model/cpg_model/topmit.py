@@ -227,15 +227,16 @@ class InterferedScenario(Scenario):
 
 
 class BandRun:
-    """One band's samples through the chain, count by count, from count 0.
+    """One band's samples through the chain, count by count, from count first.
 
     applies are (count, block, config): the APPLY is written once the chain
     has taken that count. With start set, the configuration is in force from
-    count 0, which a restart there gives after an fe reset. Index n of every
-    array holds count n as it leaves the chain.
+    the restart at count first, and the counts before it never enter, as
+    after an fe reset whose first counts were dropped at the crossing. Index n
+    of every array holds count n as it leaves the chain.
     """
 
-    def __init__(self, band, codes_i, codes_q, present, applies=(), start=None):
+    def __init__(self, band, codes_i, codes_q, present, applies=(), start=None, first=0):
         total = len(codes_i)
         chain = Chain(NAMES[band])
         if start is not None:
@@ -252,12 +253,12 @@ class BandRun:
         self.zmag = np.zeros((2, total), dtype=np.int64)
         self.accepted = []
         pending = sorted(applies, key=lambda item: item[0])
-        for count in range(total):
+        for count in range(first, total):
             while pending and pending[0][0] < count:
                 _, block, config = pending.pop(0)
                 self.accepted.append(chain.apply(block, config))
             record = chain.push(count, bool(present[count]), int(codes_i[count]), int(codes_q[count]),
-                                restart=start is not None and count == 0)
+                                restart=start is not None and count == first)
             if record is not None:
                 self.store(record, chain)
         for record in chain.flush():
@@ -310,8 +311,10 @@ class ChainedScenario(InterferedScenario):
         item = self.band_plan(band)
         applies = []
         start = None
+        first = 0
         if item is not None:
             if self.plan.get("after_reset"):
+                first = self.plan.get("restart_count", 0)
                 start = words_config(item["config"])
                 if "after_apply" in item:
                     count, block = item["after_apply"]
@@ -319,7 +322,7 @@ class ChainedScenario(InterferedScenario):
             elif "apply" in item:
                 count, block = item["apply"]
                 applies.append((count, block, words_config(item["config"])))
-        self.runs[band] = BandRun(band, codes_i, codes_q, present, applies, start)
+        self.runs[band] = BandRun(band, codes_i, codes_q, present, applies, start, first)
         return self.runs[band]
 
     def tracking_block(self, band, block):
@@ -603,10 +606,12 @@ def report(folder, name, cases):
         print(f"  epoch {epoch} {field_name}: expected {mine}, seen {theirs}")
 
 
-def after_folder(folder):
-    """A folder for the timeline after the fe reset: the same scenario with the chain restarted at count 0."""
+def after_folder(folder, restart_count=0):
+    """A folder for the timeline after the fe reset: the same scenario with the chain restarted at
+    restart_count, the count of the first entry that crossed after the reset."""
     plan = load_plan(folder)
     plan["after_reset"] = True
+    plan["restart_count"] = restart_count
     target = os.path.join(folder, "after")
     os.makedirs(target, exist_ok=True)
     with open(os.path.join(folder, "scenario.json")) as source:
@@ -617,13 +622,14 @@ def after_folder(folder):
 
 
 def check(folder, start_block, records_path, last_count, first_epoch, first_count=0, registers=None,
-          reset_count=None):
+          reset_count=None, restart_count=0):
     """Records through the model path with the chain, then lock and registers. With reset_count the
-    records are those of the count that an fe reset at reset_count started."""
+    records are those of the count that an fe reset at reset_count started, and the core restarted at
+    restart_count of it."""
     before = None
     if reset_count is not None:
         before = ChainedScenario(ScenarioSpec.load(os.path.join(folder, "scenario.json")), load_plan(folder))
-        folder = after_folder(folder)
+        folder = after_folder(folder, restart_count)
     status = check_records(folder, start_block, os.path.abspath(records_path), last_count, first_count=first_count,
                            first_epoch=first_epoch)
     spec = ScenarioSpec.load(os.path.join(folder, "scenario.json"))
@@ -715,6 +721,8 @@ def main(argv=None):
     result.add_argument("--first-count", type=int, default=0)
     result.add_argument("--registers", help="registers the testbench read at the end")
     result.add_argument("--reset-count", type=int, help="the records follow an fe reset at this count")
+    result.add_argument("--restart-count", type=int, default=0,
+                        help="new count of the restart entry, FE_DROPPED read after the fe reset")
 
     search_check = commands.add_parser("search-check", help="compare the search's record with the model")
     search_check.add_argument("--dir", required=True)
@@ -733,7 +741,8 @@ def main(argv=None):
         return write_search(arguments.build, arguments.out)
     if arguments.command == "check":
         return check(arguments.dir, arguments.block, arguments.records, arguments.last_count, arguments.first_epoch,
-                     arguments.first_count, arguments.registers, arguments.reset_count)
+                     arguments.first_count, arguments.registers, arguments.reset_count,
+                     arguments.restart_count)
     if arguments.command == "search-check":
         return check_search(arguments.dir, arguments.record)
     return 2
