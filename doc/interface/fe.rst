@@ -84,6 +84,13 @@ core cycles have passed since the last such count left, and the crossing FIFO
 absorbs the difference. With every stage off, which is the reset state, the
 chain passes each code through unchanged.
 
+The pace makes catching up after an overflow slower than before. Filling the
+gap costs six cycles for each filled count that pushes a present count out of
+the delay line, so once more than a few counts were dropped the FIFO usually
+overflows a second time while the gap is filled, and the filled counts form
+two runs. Every count is still delivered or filled in order, so nothing slips
+and the blocks over both runs are flagged as usual.
+
 Each count that leaves the chain becomes one band sample on each band, and the
 bands are formed from it as follows.
 
