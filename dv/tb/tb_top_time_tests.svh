@@ -1076,6 +1076,8 @@ task automatic test_stats;
   wait_mid_window();
   stats_control(13, 1'b0);
   release_banks();
+  // a bank found by polling leaves its interrupt bit behind
+  u_axil.write(REG_IRQ_STATUS, IRQ_STATS_BIT);
   wait_count(u_l1.count + 2 * 8192 + 1000);
   u_axil.read_check(REG_FE_STATS_HELD, 32'h0);
   u_axil.read_check(REG_IRQ_STATUS, 32'h0, IRQ_STATS_BIT);
