@@ -17,8 +17,8 @@ module cpg_bus_chk (
 
     // interrupts
     input                  irq,
-    input [`CPG_IRQ_W-1:0] irq_status,
-    input [`CPG_IRQ_W-1:0] irq_enable,
+    input [`CPG_IRQ_REG_W-1:0] irq_status,
+    input [`CPG_IRQ_REG_W-1:0] irq_enable,
 
     // ring table sequence
     input [4:0] table_stage,
@@ -439,7 +439,7 @@ module cpg_bus_axil_chk (
 
   // unmapped regions of the register map
   function automatic logic unmapped(input logic [AW-1:0] addr);
-    unmapped = addr[15];
+    unmapped = addr[15] && addr[15:9] != 7'b100_0000;
   endfunction
 
   logic past_valid;
