@@ -1650,6 +1650,15 @@ into the design. Each must be hit at least once in the run.
      - a segment request that waited through a flush is taken before the ring
        move and dropped
      - ``pred_flush_pick``, ``pred_flush_pick_l1l5``, ``pred_aiding_traffic``
+   * - ``mit_overload``
+     - a blanking window is closed by force after MAX_RUN samples
+     - ``mit_blank_threshold`` and the random ``mit_*`` cases
+   * - ``mit_notch_applied``
+     - a notch stage's applied state changes at a block start
+     - ``mit_coast``, ``mit_k_change`` and the random ``mit_*`` cases
+   * - ``mit_apply_cancelled``
+     - a restart cancels a pending APPLY
+     - ``mit_apply_cancel``
 
 The top-level tests after a semicolon are not in the coverage run, because
 they take far too long under Verilator, so ``make coverage`` does not count

@@ -253,8 +253,8 @@ blanking and notch filtering" describes them.
    * - ``0x18``
      - ``FE_COUNT_LO``
      - RO
-     - low word of the count of the latest band sample; the read latches the
-       high word
+     - low word of the count of the latest sample that reached the streams
+       (the chain's output); the read latches the high word
    * - ``0x1C``
      - ``FE_COUNT_HI``
      - RO
