@@ -154,7 +154,7 @@ module cpg_bus_axil_fv (
 
   // unmapped regions of the register map, and partial write strobes
   function automatic unmapped(input [AW-1:0] addr);
-    unmapped = addr[15];
+    unmapped = addr[15] && addr[15:9] != 7'b100_0000;
   endfunction
 
   wire take_bad = aw_take ? (unmapped(
