@@ -86,7 +86,9 @@ Clocks and resets
 bands come from one front end on one sampling clock, so one FIFO entry carries
 the samples of both bands for one receiver count. The crossings are the sample
 FIFO, the event-tag FIFO and the PPS handshake, all behind the synchronizer and
-FIFO wrappers. Each reset is synchronized into the other domain as well, so the
+FIFO wrappers. Clocks are gated only through the clock-gate wrapper
+``cpg_clock_gate``, whose ``gated_clk`` follows ``clk`` while ``enable`` or
+``test_enable``, latched while ``clk`` is low, is high. Each reset is synchronized into the other domain as well, so the
 FIFO resets as one unit. A core reset keeps receiver time, because the count
 lives in the front end. A front-end reset restarts the count and becomes a time
 break that stops every channel and search.

@@ -103,7 +103,10 @@ Ports
 Clocks and resets
 -----------------
 
-There are two clock domains, ``clk`` and ``fe_clk``. Each reset is released
+There are two clock domains, ``clk`` and ``fe_clk``. ``clk`` must run at least
+6.2 times as fast as ``fe_clk``, the ratio that the lane budget (12,592 cycles
+for a 2,048-count L1 block) and the mitigation chain's six cycles per present
+count need. Each reset is released
 through a reset synchronizer in its own domain and is also synchronized into
 the other domain, so the sample FIFO between them always resets as one unit.
 

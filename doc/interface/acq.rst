@@ -294,8 +294,8 @@ its target configuration, the first segment, the first code words and, with
 ``ASSIST_EN``, the first assistance words (arming). The search runs from the
 first sample of block ``S``. It is refused, with status REFUSED_LATE (4) and the
 SEARCH_ERROR interrupt, when the slot's band stream has already reached
-``m_S`` at the command or reaches it before arming is done. ``START`` to a busy
-slot is ignored.
+``m_S`` at the command or reaches it before arming is done. A refused search
+writes no record. ``START`` to a busy slot is ignored.
 
 After ``M N`` milliseconds of samples the slot stops sampling, and when the
 last partial sum has been processed ``cpg_acqpost`` scans the cells, writes the
@@ -324,7 +324,8 @@ no map), when
    * - a time break
      - TIME_BREAK (5)
 
-and SEARCH_ERROR pulses. Writing ``ABORT`` to a busy slot ends its search
+and SEARCH_ERROR pulses. When a time break and a missing or skipped sample come
+together, the status is TIME_BREAK. Writing ``ABORT`` to a busy slot ends its search
 with status ABORTED (3) and no SEARCH_ERROR. An aborted search writes nothing.
 Its front end stops at once, a matched-filter pass of the slot in flight runs
 out and is dropped, and the slot is free only when nothing of the search is
@@ -361,7 +362,7 @@ words 0 to 19 are the seed head.
      - Contents
    * - 0
      - result number [15:0], status [19:16], slot [20], band [21], ``MAP``
-       (map written) [22], ``SEG_LATE`` [23], ``COH_LOG2`` [26:24],
+       (map written) [22], ``SEG_LATE`` [23], ``COH_LOG2`` [26:24], as used (3 to 7),
        ``ASSIST_EN`` [27]
    * - 1
      - ``S``

@@ -272,7 +272,7 @@ Limits
 
 A lane handles at most one code epoch, one measurement epoch and one segment
 switch per channel and block. Code periods must therefore be longer than 1055
-tracking samples, which periods of 1 ms or more always are.
+tracking samples.
 
 Registers
 ---------
@@ -310,15 +310,18 @@ SLVERR.
      - RO
      - bit l: lane l busy with a turn; bit 8 + l: lane l present; bit 16 + l:
        lane l has seen an internal error (code or sample buffer empty, FIFO
-       overflow), which never happens in correct operation
+       overflow), which never happens in correct operation; an overrun turn
+       sets no error bit
    * - 0x20 + 4l
      - LANE_BLOCK
      - RO
-     - the last block lane l finished (low 32 bits)
+     - the last block lane l finished (low 32 bits); a lane that the build
+       lacks answers SLVERR
    * - 0x30 + 4l
      - LANE_CYCLES
      - RO
-     - cycles lane l spent on that block, from its first turn to its done pulse
+     - cycles lane l spent on that block, from its first turn to its done
+       pulse; a lane that the build lacks answers SLVERR
 
 Per-channel registers are at ``0x7000 + 32 * ch`` for the channels of the build.
 Other channel numbers and offsets answer SLVERR.

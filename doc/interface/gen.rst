@@ -38,7 +38,8 @@ Target configuration
 Each target has the registers below at ``0x3000 + 64 * t``. An offset not in
 the table, a target beyond the build and a write to a read-only register answer
 SLVERR. Values outside a field's range are clamped when written, so a read
-returns what the lanes will use.
+returns what the lanes will use. ``CODE_LEN`` and ``SEC_LEN`` clamp the whole
+written word, and the other fields ignore the bits above them.
 
 .. list-table::
    :header-rows: 1
@@ -373,6 +374,7 @@ three conditions below hold. The bound checker asserts the limits on ``n`` and
 * ``n`` is at most 1,024 and no block start or segment switch falls inside the
   jump;
 * the code wraps at most once, so ``chip.frac + n * G`` stays below ``2 * L``
-  chips, which any ``L`` of 1 ms or more gives;
+  chips, which any code period allowed by the correlator's "Limits" (longer
+  than 1055 tracking samples) gives;
 * ``F = F_p + F_o`` stays inside the signed 64-bit range at every step, which
   holds for any frequency under half the sample rate.

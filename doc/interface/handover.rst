@@ -105,6 +105,8 @@ high during the handover so that cpg_pred fetches the ring.
 Lateness is judged against the engine's own block. A head whose switch lies
 before the block being stepped (for example a second switch within one block)
 is applied at that block's start, and the answer then carries reason SEG_LATE.
+After a late head is applied at a block's start, the next head still switches
+at its own sample in that block.
 
 cpg_pred cannot tell an empty ring from a fetch still in flight, so the engine
 waits for an absent head and looks it up again after a pause of 16 cycles. After 4,096

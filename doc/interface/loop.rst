@@ -211,6 +211,7 @@ Timing
 Two per-channel lengths set the timing: the integration length ``M`` (field
 ``INT_LEN``) and the symbol length ``Ps`` (field ``SYM_LEN``), both in code
 periods. A written value of 0 is taken as 1 and a value above 20 as 20.
+``INT_LEN`` and ``SYM_LEN`` read back as written.
 
 A good dump is assisted when ``ASSIST_EN`` is set and ``p >= S`` (unsigned
 32-bit compare, ``S`` from ``ASSIST_START``). Its reference count is:
@@ -856,7 +857,8 @@ offset not listed answers SLVERR.
    * - ``0x20``
      - ``DUMPS``
      - RO
-     - dumps accepted
+     - dumps accepted: every dump taken from the lanes, stale, partial and
+       invalid ones included
    * - ``0x24``
      - ``INVALID``
      - RO
@@ -952,7 +954,8 @@ write them before it starts the channel. Unused bits read as 0, and a write to
      - the word in force [3:0], the pending word [7:4], a word is pending [8]
 
 Writing ``CTRL`` with ``ASSIST_EN`` set while it was clear restarts the stream at
-word 0 and clears the channel's underrun state and wipe fallback. Writing 0 to
+word 0 and clears the channel's ``UNDERRUN`` bit, its underrun state and its
+wipe fallback. Writing 0 to
 it stops the fetches. Software should change ``ASSIST_START`` and ``SYM_LEN``
 only while ``ASSIST_EN`` is clear. Writing 1 to ``MISMATCH`` in ``STATUS`` ends
 the wipe fallback as well as clearing the bit.

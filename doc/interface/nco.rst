@@ -114,8 +114,9 @@ A START command replaces the whole state at the first sample of its block
 instead of step 1. Step 2 still applies at that sample if a switch falls on it.
 
 At most one block start, one segment switch, one code epoch and one measurement
-epoch can fall on a sample, because code periods, epoch periods and segment
-lengths are at least 1 ms.
+epoch can fall on a sample, because code periods are longer than 1055 tracking
+samples (correlator, "Limits") and epoch periods and segment lengths are at
+least 1 ms.
 
 Closed form
 ~~~~~~~~~~~

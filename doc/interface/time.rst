@@ -52,8 +52,8 @@ interrupt, when
 
 An accepted change stays pending (``PENDING`` in ``TIME_STATUS``) until it has
 taken effect, about 64 counts after ``Nc``. While it is pending the ``CHANGE_*``
-fields cannot be written (error). The ``STEER`` interrupt pulses again when the
-change takes effect.
+fields cannot be written (error). The ``STEER`` interrupt pulses when a change
+is refused and when it takes effect, not when it is accepted.
 
 Epochs
 ------
@@ -193,7 +193,7 @@ reports back, and the next second is not looked for until then.
 
 The rules for pulses are:
 
-* seconds fire in increasing order and never twice;
+* between sets, seconds fire in increasing order and never twice;
 * a set fires nothing, and the next pulse is for the second after the one
   that was set;
 * a backward step fires nothing, and seconds already fired are not fired again
@@ -334,7 +334,7 @@ is read, so a low word read first gives a consistent set.
    * - ``0x58``
      - ``CHANGE_CMD``
      - WO
-     - 1 set, 2 steer, other values refused; reads as 0
+     - 1 set, 2 steer; other values answer SLVERR and change nothing; reads as 0
    * - ``0x60``
      - ``PPS_WIDTH``
      - RW
@@ -379,7 +379,7 @@ is read, so a low word read first gives a consistent set.
    * - ``0x9C``
      - ``EVENT_POP``
      - WO
-     - any write removes the oldest ready tag
+     - any write removes the oldest ready tag; reads as 0
 
 Interrupts
 ~~~~~~~~~~
