@@ -767,6 +767,58 @@ module tb_time #(
                      request_counts.size()));
   endtask
 
+  // A set to an earlier second than the last pulse starts the order again
+  int pps_irqs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && irq_event[`CPG_IRQ_PPS]) pps_irqs++;
+  end
+
+  task automatic set_back_case(input longint k, input longint back);
+    longint n_set, n_pps, j;
+    logic [127:0] t_set;
+    int checked, irqs;
+    checked = pulses_checked;
+    irqs = pps_irqs;
+
+    // second K + 1 fires
+    n_set = live + 4500;
+    t_set = (k + 1) * SECOND - 128'd9000 * ONE + 128'd777;
+    time_set(n_set, t_set, 32'sd4321);
+    n_pps = crossing(n_set, t_set, rate_word(32'sd4321), k + 1);
+    wait_count(n_pps + 4 * 4096);
+    wait_change_done();
+    check_pulses();
+
+    // set to second J, then J + 1 fires
+    j = k - back;
+    n_set = live + 4500;
+    t_set = (j + 1) * SECOND - 128'd7000 * ONE + 128'd31;
+    time_set(n_set, t_set, -32'sd6789);
+    n_pps = crossing(n_set, t_set, rate_word(-32'sd6789), j + 1);
+    wait_count(n_pps + 4 * 4096);
+    wait_change_done();
+    check_pulses();
+
+    if (pulses_checked != checked + 2)
+      fail($sformatf("K %0d, J %0d: %0d pulses checked, expected 2", k, j, pulses_checked - checked));
+    if (pps_irqs != irqs + 2)
+      fail($sformatf("K %0d, J %0d: %0d PPS interrupts, expected 2", k, j, pps_irqs - irqs));
+    $display("K %0d, J %0d: second %0d at %0d after second %0d", k, j, j + 1, n_pps, k + 1);
+  endtask
+
+  task automatic test_pps_set_back();
+    start_stream(100);
+    reg_write(8'h60, 32'd1234);
+    reg_write(8'h00, 32'h2);
+    set_back_case(700, 1);
+    set_back_case(900, 500);
+    if (pulses_checked != 4) fail($sformatf("%0d pulses checked, expected 4", pulses_checked));
+    if (expected_pulses.size() != 0 || request_counts.size() != 0)
+      fail($sformatf("%0d pulses expected and %0d requested left over", expected_pulses.size(),
+                     request_counts.size()));
+  endtask
+
   // PPS_EN set again near a second the look-ahead found while it was clear
   task automatic enable_case(input int offset, input longint k, input string name);
     longint n_set, n_pps;
@@ -997,6 +1049,7 @@ module tb_time #(
       "break": test_break();
       "pps": test_pps();
       "pps_enable": test_pps_enable();
+      "pps_set_back": test_pps_set_back();
       "pps_enable_edge": test_pps_enable_edge();
       "events": test_events();
       "snapshot": test_snapshot();

@@ -116,3 +116,15 @@ time_mitigation_verilator_TOP := tb_time
 time_mitigation_verilator_ARGS := +test=mitigation
 time_mitigation_verilator_SEED := 19
 time_mitigation_verilator_SIM := verilator
+
+TESTS += time_pps_set_back
+time_pps_set_back_FILES := dv/unit/time/files.f
+time_pps_set_back_TOP := tb_time
+time_pps_set_back_ARGS := +test=pps_set_back
+time_pps_set_back_SEED := 20
+
+TESTS += time_pps_set_back_l1
+time_pps_set_back_l1_FILES := dv/unit/time/files.f
+time_pps_set_back_l1_TOP := tb_time_l1
+time_pps_set_back_l1_ARGS := +test=pps_set_back
+time_pps_set_back_l1_SEED := 21
