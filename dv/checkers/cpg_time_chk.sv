@@ -31,6 +31,9 @@ module cpg_time_chk (
     input [63:0] live_count,
     input [63:0] ahead_count,
     input        ahead_changed,
+    input        ahead_stepped,
+    input [31:0] ahead_sec,
+    input        change_is_set,
     input [57:0] live_sub,
     input [57:0] ahead_sub,
     input [57:0] trail_sub,
@@ -134,15 +137,21 @@ module cpg_time_chk (
           (!number_seen || epoch_number > last_number))
   else $error("epoch %0d at %0d after %0d at %0d", epoch_number, epoch_count, last_number, last_count);
 
-  // PPS: requests held until taken, seconds in increasing order
-  logic        pulse_seen;
+  // PPS: requests held until taken, seconds in increasing order between
+  // sets. A set reaching the look-ahead starts the order again above the
+  // second it set, and a step keeps the order.
+  logic        last_known;
   logic [31:0] last_sec;
+  wire         ahead_set = ahead_changed && ahead_stepped && change_is_set;
 
   always @(posedge clk) begin
     if (!rst_n || fe_restart) begin
-      pulse_seen <= 1'b0;
+      last_known <= 1'b0;
+    end else if (ahead_set) begin
+      last_known <= 1'b1;
+      last_sec   <= ahead_sec;
     end else if (pps_req_valid && pps_req_ready) begin
-      pulse_seen <= 1'b1;
+      last_known <= 1'b1;
       last_sec   <= target_sec;
     end
   end
@@ -155,8 +164,8 @@ module cpg_time_chk (
 
   pps_seconds_increase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pps_req_valid && pps_req_ready && pulse_seen |-> target_sec > last_sec)
-  else $error("PPS second %0d after %0d", target_sec, last_sec);
+      pps_req_valid && pps_req_ready && last_known |-> target_sec > last_sec)
+  else $error("PPS second %0d after %0d", $sampled(target_sec), $sampled(last_sec));
 
   // A request that does not follow a look-ahead step is a second kept while
   // PPS_EN was clear. Its hand-over is decided one cycle after the live count
@@ -193,6 +202,9 @@ bind cpg_time cpg_time_chk u_cpg_time_chk (
     .live_count     (live_count),
     .ahead_count    (ahead_count),
     .ahead_changed  (ahead_changed),
+    .ahead_stepped  (ahead_stepped),
+    .ahead_sec      (ahead_sec),
+    .change_is_set  (change_is_set),
     .live_sub       (live_sub),
     .ahead_sub      (ahead_sub),
     .trail_sub      (trail_sub),
