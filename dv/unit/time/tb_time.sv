@@ -783,7 +783,7 @@ module tb_time #(
 
     // second K + 1 fires
     n_set = live + 4500;
-    t_set = (k + 1) * SECOND - 128'd9000 * ONE + 128'd777;
+    t_set = 128'(k + 1) * SECOND - 128'd9000 * ONE + 128'd777;
     time_set(n_set, t_set, 32'sd4321);
     n_pps = crossing(n_set, t_set, rate_word(32'sd4321), k + 1);
     wait_count(n_pps + 4 * 4096);
@@ -793,7 +793,7 @@ module tb_time #(
     // set to second J, then J + 1 fires
     j = k - back;
     n_set = live + 4500;
-    t_set = (j + 1) * SECOND - 128'd7000 * ONE + 128'd31;
+    t_set = 128'(j + 1) * SECOND - 128'd7000 * ONE + 128'd31;
     time_set(n_set, t_set, -32'sd6789);
     n_pps = crossing(n_set, t_set, rate_word(-32'sd6789), j + 1);
     wait_count(n_pps + 4 * 4096);
