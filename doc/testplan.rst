@@ -973,6 +973,29 @@ specification explains, so it was removed from the RTL. Against the RTL
 without it, removing the count compare also fails ``time_pps_enable`` and
 ``time_pps_enable_l1``, and the other 12 time tests pass.
 
+PPS after a set to an earlier second
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A set fires nothing, and the next pulse is for the second after the one that
+was set, even when that second has fired before. The bound checker of the time
+unit therefore checks the order of seconds between sets only. When a set
+reaches the look-ahead integrator it starts a new order, and the next request
+must be for a second above the one that was set. A steering step keeps the
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``time_pps_set_back``, ``time_pps_set_back_l1``
+     - Time is set so that second K + 1 fires, then set to an earlier second J
+       (K = 700 with J = 699, then K = 900 with J = 400), and J + 1 fires. The
+       requests to the fe side, the ``PPS_*`` report and the ``PPS`` interrupt
+       are compared with the model, which gives one pulse after each set and
+       none at a set.
+
 Acquisition against the floating-point detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
