@@ -7,7 +7,7 @@ import numpy as np
 from . import codes
 from .defs import DEFS
 from .lane import correlate, snapshots
-from .nco import (BAND_L1, BAND_L5, BLOCK, FRAC_W, ONE_CHIP, Channel, Correction, Schedule,
+from .nco import (BAND_L1, BAND_L5, BLOCK, FRAC_W, ONE_CHIP, Channel, Correction, Schedule, correction_block,
                   Segment, Target, signed, wrap)
 from .signal import (Satellite, aiding_ratio, band_samples, nominal_code_rate, tracking_stream,
                      truth_state)
@@ -371,7 +371,7 @@ def correction_edges(case):
                 dfreq = signed(-2 * before.freq, 64)
         schedule.corrections.append(Correction(seq=number + 1, run=run, block=block, dfreq=dfreq,
                                                drate=drate, dcode=dcode, visible_block=visible))
-    return [("applied", max(entry.block, entry.visible_block, start + 1))
+    return [("applied", correction_block(entry, start + 1))
             for entry in schedule.corrections] + [("switch", BLOCK * (start + 12))]
 
 

@@ -7,7 +7,7 @@ long runs and for the lane cases. The self-test compares them.
 """
 import copy
 import math
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -295,21 +295,51 @@ def resolve_segments(schedule, band):
     return resolved
 
 
+def signed32(value):
+    return signed(wrap(value, 32), 32)
+
+
+def correction_block(correction, earliest):
+    """First block a >= earliest of the parity of the correction's due block, or None.
+
+    The table holds one entry per channel for each parity of the due block, and
+    the lookup of block a reads the entry of a's parity.
+    """
+    first = max(correction.block, correction.visible_block, earliest)
+    if (first - correction.block) & 1:
+        first += 1
+    return first
+
+
 def resolve_corrections(schedule):
     """Block at which each correction applies, with its late flag.
 
-    An entry of another run is never applied. An entry seen at a context load
-    after its block is applied at once, at the start of that block.
+    Corrections are in the order they are written. An entry of another run is
+    never applied. An entry is applied at the first lookup of its parity that
+    sees it at or after its block, unless a later entry of that parity has
+    replaced it by then. Nothing is applied at the START block.
     """
     applied = {}
-    for correction in schedule.corrections:
-        if correction.run != schedule.run:
+    entries = schedule.corrections
+    last_seq = {}
+    candidates = []
+    for number, correction in enumerate(entries):
+        block = correction_block(correction, schedule.start_block + 1)
+        candidates.append((block, number))
+    for block, number in sorted(candidates):
+        parity = block & 1
+        # the table entry of this parity at the lookup of block
+        held = None
+        for other in entries:
+            if other.block & 1 == parity and other.visible_block <= block:
+                held = other
+        correction = entries[number]
+        if held is not correction or correction.run != schedule.run:
             continue
-        block = max(correction.block, correction.visible_block)
-        if block <= schedule.start_block:
-            block = schedule.start_block + 1
-        late = block > correction.block
-        applied[block] = (correction, late)
+        if signed32(correction.block - block) > 0 or last_seq.get(parity) == correction.seq:
+            continue
+        last_seq[parity] = correction.seq
+        applied[block] = (correction, block > correction.block)
     return applied
 
 
@@ -461,11 +491,27 @@ class Channel:
         self.start = BLOCK * schedule.start_block
         self.stop = self.start
 
-    def add_correction(self, correction, late=False):
-        """A correction found while running, applied at the start of its block."""
-        self.corrections[correction.block] = (correction, late)
+    def add_correction(self, correction):
+        """A correction the loop writes while the channel runs.
+
+        It applies at the first block of its parity not yet extended, at or
+        after its due block and its visible block (the next block when that is
+        not given), and replaces a correction of the same parity that is still
+        waiting.
+        """
+        visible = correction.visible_block
+        if visible is None:
+            visible = self.next_block
+        block = correction_block(replace(correction, visible_block=visible), self.next_block)
+        for waiting in [key for key in self.corrections if key >= max(visible, self.next_block) and (key - block) % 2 == 0]:
+            del self.corrections[waiting]
+            self.late_corrections.discard(waiting)
+        if correction.run != self.schedule.run:
+            return
+        late = block > correction.block
+        self.corrections[block] = (correction, late)
         if late:
-            self.late_corrections.add(correction.block)
+            self.late_corrections.add(block)
 
     def extend(self):
         """Add the pieces of the next block."""

@@ -4,15 +4,15 @@ import os
 import numpy as np
 
 from .defs import DEFS
-from .loop import AID_RECORD, DiscRecord, LoopChannel, LoopChannelConfig, block_reached
+from .loop import AID_RECORD, DiscRecord, LoopChannel, LoopChannelConfig, block_reached, coefficients
 from .nco import BAND_L1, BLOCK, Segment, wrap
 from .records import Entry, Expected, compare, read_records
-from .scenario import Scenario, ScenarioSpec
-from .signal import truth_state
-from .topcase import (CHANNELS, MODE_PLL, SPACING, Script, header_check, loop_config, make_satellite, pn_seed,
+from .scenario import SatelliteSpec, Scenario, ScenarioSpec
+from .signal import TRACK_RATE, truth_state
+from .topcase import (CHANNELS, MODE_PLL, SPACING, channel_band, Script, header_check, loop_config, make_satellite, pn_seed,
                       prediction_ring, staging_words, start_commands)
 from .topcorner import ASSIST_RING_BASE, ASSIST_RING_SIZE, ASSIST_WORDS, loop_globals, place_code
-from .tracker import STATE_IDLE, ChannelControl, TrackedChannel
+from .tracker import STATE_IDLE, STATE_MODES, ChannelControl, TrackedChannel, next_run, next_seq
 
 DISC_RING_BASE = 0x01_6000_0000
 DISC_RING_SIZE = 64
@@ -26,7 +26,9 @@ REG_RECORDS_LOST = 0x0448
 REG_LOSSES = 0x0C58
 REG_MISMATCHES = 0x043C
 REG_IRQ_STATUS = 0x0010
+REG_LATE_CORR_COUNT = 0x0304
 IRQ_WIPE_MISMATCH = 6
+MODE_FLL_PLL = 2
 
 CMD_START, CMD_STOP, CMD_AIDING = 1, 2, 4
 REFUSE_START_LATE, REFUSE_NOT_RUNNING = 1, 12
@@ -59,7 +61,13 @@ def edge_count(band, block):
 # Register read masks by tag
 MASKS = {"aiding": 0x1FF, "chan_status": 0x0100FF77, "loop_status": 0x0200FF07, "lstat": 0xFFFFFFFF,
          "mismatches": 0xFFFFFFFF, "losses": 0xFFFFFFFF, "records": 0xFFFFFFFF, "records_lost": 0xFFFFFFFF,
-         "irq": (1 << IRQ_WIPE_MISMATCH) | (1 << DEFS["IRQ_DISC_RECORD"])}
+         "irq": (1 << IRQ_WIPE_MISMATCH) | (1 << DEFS["IRQ_DISC_RECORD"]),
+         "irq_late_corr": 1 << DEFS["IRQ_LATE_CORR"], "late_corr_count": 0xFFFFFFFF, "corr_status": 0x00FFFF01}
+
+# Scenarios of the correction table and run numbers, outside the aiding_ names
+CORRECTION_SCENARIOS = ("corr_consecutive", "run_reuse")
+# a code period of 1,200 tracking samples on both bands, 1.17 blocks
+SHORT_CODE = {BAND_L1: 60, 1: 300}
 
 
 def channel_base(channel):
@@ -83,6 +91,8 @@ def band_block(band, l1_block):
 # ---------------------------------------------------------------------------
 def aiding_spec(name, build, seed=None, length_ms=None):
     """Scenarios of the aiding tests, or None for another name."""
+    if name in CORRECTION_SCENARIOS:
+        return correction_spec(name, build, seed, length_ms)
     if not name.startswith("aiding_"):
         return None
     rng = np.random.default_rng(seed if seed is not None else 17)
@@ -139,6 +149,40 @@ def aiding_spec(name, build, seed=None, length_ms=None):
                         satellites=satellites, corner=corner, **fields)
 
 
+def short_code_satellite(rng, channel, cn0):
+    """A loaded random code of 1,200 tracking samples, without data or secondary code."""
+    band = channel_band(channel)
+    return SatelliteSpec(channel=channel, band=band, code_length=SHORT_CODE[band],
+                         doppler=float(rng.uniform(-3000, 3000)), rate=float(rng.uniform(-1.0, 1.0)),
+                         carrier_phase=float(rng.uniform(0, 1)), cn0=cn0, data=False, code_seed=2000 + channel)
+
+
+def correction_spec(name, build, seed, length_ms):
+    """Integrations ending in consecutive blocks, and run numbers reused after 256 STARTs."""
+    rng = np.random.default_rng(seed if seed is not None else 23)
+    l5 = build == "l1l5"
+    if name == "corr_consecutive":
+        # every channel FLL_PLL from its START, one integration a code period
+        channels = [0] + ([24] if l5 else [])
+        satellites = [place_code(short_code_satellite(rng, channel, 55.0), EPOCH_COUNT,
+                                 100 * SHORT_CODE[channel_band(channel)]) for channel in channels]
+        milliseconds = 4
+        corner = dict(mode=MODE_FLL_PLL, short_codes=True, compare_margin=3)
+    else:
+        # channel 0 first starts after 255 STARTs, channel 1 runs, stops and
+        # starts again 256 STARTs later
+        channels = [0, 1]
+        satellites = [place_code(make_satellite(rng, channel, 45.0), EPOCH_COUNT, 100 * 1023)
+                      for channel in channels]
+        milliseconds = 10
+        corner = dict(mode=MODE_FLL_PLL, measure=True, late_start=[0])
+    if length_ms:
+        milliseconds = length_ms
+    corner.update(kind=name, words={str(channel): AID_RECORD for channel in channels})
+    return ScenarioSpec(name=name, build=build, seed=int(rng.integers(1, 1 << 30)), counts=40920 * milliseconds,
+                        satellites=satellites, corner=corner)
+
+
 def truth_segment(scenario, index, sample, error_hz=0.0):
     """A segment from the truth at a tracking sample, with a frequency error."""
     target = scenario.target(index)
@@ -172,7 +216,8 @@ class Planner:
         self.scenario = scenario
         self.start_block = start_block
         last = start_block + spec.counts // 2048
-        self.dumps = {item.channel: dump_blocks(satellite, start_block, last)
+        self.dumps = {item.channel: ([] if spec.corner.get("short_codes") else
+                                     dump_blocks(satellite, start_block, last))
                       for item, satellite in zip(spec.satellites, scenario.satellites)}
         self.busy = set()
         for item in spec.satellites:
@@ -211,7 +256,7 @@ class Planner:
 
     def reads(self, block, tags, channels=None):
         for tag in tags:
-            if tag in ("aiding", "chan_status", "loop_status", "lstat"):
+            if tag in ("aiding", "chan_status", "loop_status", "lstat", "corr_status"):
                 for channel in channels or self.channels():
                     self.add(block, "read", tag, channel)
             else:
@@ -353,6 +398,31 @@ def make_plan(spec, scenario, start_block):
         planner.add(lose, "global", REG_CL_THRESH, 0xFFFF, "cl_thresh")
         planner.reads(last, ("chan_status", "loop_status", "lstat", "aiding", "mismatches", "losses", "irq"))
         planner.stop_all(planner.quiet(last + 1))
+    elif kind == "corr_consecutive":
+        # dumps come in nearly every block, so the records from two blocks
+        # before the STOP on are left out of the comparison
+        last = start + spec.counts // 2048 - 8
+        planner.reads(last, ("late_corr_count", "irq_late_corr"))
+        planner.reads(last, ("chan_status", "loop_status", "corr_status"))
+        for channel in planner.channels():
+            planner.add(last, "stop", channel, band_block(planner.band(channel), last + 3))
+        planner.add(last, "pause", 40000)
+    elif kind == "run_reuse":
+        stop = planner.quiet(start + 80)
+        planner.add(stop, "stop", 1, stop + 3)
+        burst = planner.quiet(stop + 6)
+        for channel in (1, 0):
+            planner.add(burst, "burst", channel, 255, burst + 1000)
+            planner.add(burst, "stop", channel, burst + 3)
+        planner.reads(burst, ("chan_status", "loop_status"), [0, 1])
+        restart = planner.quiet(burst + 8)
+        for channel in (0, 1):
+            planner.add(restart, "start", channel, restart + 4, AID_RECORD, MODE_FLL_PLL)
+        planner.reads(restart, ("chan_status", "loop_status"), [0, 1])
+        check = planner.quiet(restart + 60)
+        planner.reads(check, ("late_corr_count", "irq_late_corr"))
+        planner.reads(check, ("chan_status", "loop_status", "corr_status", "lstat"), [0, 1])
+        planner.stop_all(planner.quiet(check + 1))
     return orbitals, planner.steps
 
 
@@ -373,6 +443,12 @@ def channel_configs(spec, start_block):
             symbols[item.channel] = [pattern[number % len(pattern)] for number in range(128 * ASSIST_WORDS)]
             config = LoopChannelConfig(**{**config.__dict__, "assist_en": True, "sym_len": 1,
                                           "assist_start": wrap(schedule.state.period + 1, 32)})
+        if spec.corner.get("mode") == MODE_FLL_PLL:
+            # filters designed for the real code period, with an FLL
+            rate = TRACK_RATE[item.band]
+            period = item.satellite().length / (1.023e6 if item.band == BAND_L1 else 10.23e6)
+            fields = coefficients(spec.pll_bw, 5.0, spec.dll_bw, spec.int_len * period, rate, 0.4)
+            config = LoopChannelConfig(**{**config.__dict__, **fields})
         configs[item.channel] = config
     return configs, symbols
 
@@ -415,7 +491,8 @@ def write_scripts(folder, start_block):
         if segments:
             prediction_ring(script, channel, segments)
         tails[channel] = len(segments)
-    start_commands(script, spec, scenario, start_block, words, configs)
+    start_commands(script, spec, scenario, start_block, words, configs, spec.corner.get("mode", MODE_PLL),
+                   spec.corner.get("late_start", ()))
     script.save(os.path.join(folder, "start.txt"))
 
     run = Script()
@@ -457,7 +534,8 @@ def write_scripts(folder, start_block):
                 tails[channel] += 1
             run.write(0x1000 + 32 * channel + 0x10, tails[channel] % PRED_RING_SIZE)
         elif kind == "start":
-            _, channel, target_block, word = step
+            _, channel, target_block, word = step[:4]
+            mode = step[4] if len(step) > 4 else MODE_PLL
             index = [item.channel for item in spec.satellites].index(channel)
             _, schedule = scenario.start_schedule(index, target_block, 2, pn_seed(channel))
             base = channel_base(channel)
@@ -466,8 +544,19 @@ def write_scripts(folder, start_block):
                 run.write(base + 0x10 + 4 * number, value)
             run.write(base + 0x6C, word)
             run.write(base + 0x04, target_block)
-            run.write(base + 0x08, MODE_PLL)
+            run.write(base + 0x08, mode)
             run.write(base + 0x00, CMD_START)
+            run.check(base + 0x60, 0x5, 0x1FF)
+        elif kind == "burst":
+            # STARTs for a block far ahead, each replacing the last before the
+            # lane acts on it, so none of them runs
+            _, channel, count, target_block = step
+            base = channel_base(channel)
+            run.comment(f"{count} STARTs of channel {channel} for block {target_block}")
+            run.write(base + 0x04, target_block)
+            run.write(base + 0x08, MODE_FLL_PLL)
+            for _ in range(count):
+                run.write(base + 0x00, CMD_START)
             run.check(base + 0x60, 0x5, 0x1FF)
         elif kind == "stop":
             _, channel, target_block = step
@@ -498,7 +587,9 @@ def read_address(tag, channel):
     return {"aiding": lambda: loop_base(channel) + 0x3C, "chan_status": lambda: channel_base(channel) + 0x0C,
             "loop_status": lambda: loop_base(channel) + 0x34, "lstat": lambda: loop_base(channel) + 0x38,
             "mismatches": lambda: REG_MISMATCHES, "losses": lambda: REG_LOSSES, "records": lambda: REG_RECORDS,
-            "records_lost": lambda: REG_RECORDS_LOST, "irq": lambda: REG_IRQ_STATUS}[tag]()
+            "records_lost": lambda: REG_RECORDS_LOST, "irq": lambda: REG_IRQ_STATUS,
+            "irq_late_corr": lambda: REG_IRQ_STATUS, "late_corr_count": lambda: REG_LATE_CORR_COUNT,
+            "corr_status": lambda: 0x7004 + 32 * channel}[tag]()
 
 
 def tag_name(tag, channel):
@@ -511,11 +602,12 @@ def tag_name(tag, channel):
 class Run:
     """One run of a channel: its lane, loop and channel control state."""
 
-    def __init__(self, scenario, spec, index, block, run, word, config, symbols, globals_):
+    def __init__(self, scenario, spec, index, block, run, word, config, symbols, globals_, mode=MODE_PLL):
         item = spec.satellites[index]
         target, schedule = scenario.start_schedule(index, block, run, pn_seed(item.channel))
-        self.loop = LoopChannel(item.channel, config, globals_, MODE_PLL, run, symbols, word)
-        self.control = ChannelControl(self.loop)
+        self.loop = LoopChannel(item.channel, config, globals_, mode, run, symbols, word)
+        state = {value: key for key, value in STATE_MODES.items()}[mode]
+        self.control = ChannelControl(self.loop, state)
         self.tracked = TrackedChannel(item.channel, target, schedule, SPACING[item.band], self.loop, self.control)
         self.band = item.band
         self.end_block = None
@@ -540,10 +632,19 @@ class ModelRun:
         self.written = []
         self.dropped = []
         self.formed = {}
+        # per channel the run and mailbox numbers of cpg_chan and those the
+        # lane last acted on
+        channels = [item.channel for item in self.spec.satellites]
+        self.numbers = {channel: dict(run=0, seq=0, lane_run=0, lane_seq=0) for channel in channels}
+        self.mode = self.spec.corner.get("mode", MODE_PLL)
+        late = self.spec.corner.get("late_start", ())
         for index, item in enumerate(self.spec.satellites):
-            run = Run(self.scenario, self.spec, index, band_block(item.band, start_block), 1,
-                      self.words[item.channel], self.configs[item.channel], self.symbols.get(item.channel),
-                      self.globals)
+            if item.channel in late:
+                self.runs[item.channel] = []
+                continue
+            run = Run(self.scenario, self.spec, index, band_block(item.band, start_block),
+                      self.command(item.channel, True, True), self.words[item.channel], self.configs[item.channel],
+                      self.symbols.get(item.channel), self.globals, self.mode)
             run.tracked.schedule.segments = [truth_segment(self.scenario, index, sample, error)
                                               for sample, error in self.orbitals.get(item.channel, ())]
             run.tracked.nco.begin()
@@ -551,7 +652,19 @@ class ModelRun:
             self.runs[item.channel] = [run]
 
     def current(self, channel):
-        return self.runs[channel][-1]
+        return self.runs[channel][-1] if self.runs[channel] else None
+
+    def command(self, channel, start, acted):
+        """A mailbox entry of the channel; returns its run number."""
+        numbers = self.numbers[channel]
+        numbers["seq"] = next_seq(numbers["seq"], numbers["lane_seq"])
+        if start:
+            numbers["run"] = next_run(numbers["run"], numbers["lane_run"])
+        if acted:
+            numbers["lane_seq"] = numbers["seq"]
+            if start:
+                numbers["lane_run"] = numbers["run"]
+        return numbers["run"]
 
     def index_of(self, channel):
         return [item.channel for item in self.spec.satellites].index(channel)
@@ -582,22 +695,32 @@ class ModelRun:
                     raise SystemExit(f"segment at {sample} comes after the lane has passed it")
                 nco.segments.append((sample, truth_segment(self.scenario, index, sample, error), False))
         elif kind == "start":
-            _, channel, target_block, word = step
+            _, channel, target_block, word = step[:4]
+            mode = step[4] if len(step) > 4 else MODE_PLL
             old = self.current(channel)
-            old.loop.active = False
-            old.end_block = target_block
+            if old is not None:
+                old.loop.active = False
+                if old.end_block is None:
+                    old.end_block = target_block
             index = self.index_of(channel)
-            run = Run(self.scenario, self.spec, index, target_block, old.loop.run + 1, word,
-                      self.configs[channel], self.symbols.get(channel), self.globals)
+            run = Run(self.scenario, self.spec, index, target_block, self.command(channel, True, True), word,
+                      self.configs[channel], self.symbols.get(channel), self.globals, mode)
             self.runs[channel].append(run)
+        elif kind == "burst":
+            _, channel, count, _ = step
+            for _ in range(count):
+                self.command(channel, True, False)
         elif kind == "stop":
             _, channel, target_block = step
+            self.command(channel, False, True)
             run = self.current(channel)
-            run.loop.active = False
-            run.loop.clear_word()
-            run.control.state = STATE_IDLE
-            run.control.reason = 1
-            run.end_block = target_block
+            if run is not None:
+                run.loop.active = False
+                run.loop.clear_word()
+                run.control.state = STATE_IDLE
+                run.control.reason = 1
+                if run.end_block is None:
+                    run.end_block = target_block
         elif kind == "global":
             setattr(self.globals, step[3], step[2])
         elif kind == "hold":
@@ -609,26 +732,39 @@ class ModelRun:
         elif kind == "read":
             _, tag, channel = step
             mask = MASKS[tag]
-            if tag == "loop_status" and not self.current(channel).loop.active:
+            if tag == "loop_status" and not (self.current(channel) and self.current(channel).loop.active):
                 # the mode an inactive channel shows is left open
                 mask &= ~0x6
-            self.expected_reads.append((block, tag_name(tag, channel), self.expected(tag, channel), mask))
+            self.expected_reads.append((block, tag_name(tag, channel), self.expected(tag, channel, block), mask))
 
-    def expected(self, tag, channel):
+    def expected(self, tag, channel, block=None):
         if tag == "aiding":
             loop = self.current(channel).loop
             value = loop.word
             if loop.pending is not None:
                 value |= (loop.pending[0] << 4) | 0x100
             return value
+        numbers = self.numbers.get(channel)
         if tag == "chan_status":
             run = self.current(channel)
-            control = run.control
-            enabled = control.state in (2, 3, 4)
-            return control.state | (control.reason << 4) | (run.loop.run << 8) | (int(enabled) << 24)
+            state, reason = (run.control.state, run.control.reason) if run else (STATE_IDLE, 1)
+            enabled = state in (2, 3, 4)
+            return state | (reason << 4) | (numbers["run"] << 8) | (int(enabled) << 24)
         if tag == "loop_status":
-            loop = self.current(channel).loop
-            return (int(loop.active) | (loop.mode << 1) | (loop.run << 8) | (int(loop.sticky_mismatch) << 25))
+            run = self.current(channel)
+            if run is None:
+                return numbers["run"] << 8
+            loop = run.loop
+            return (int(loop.active) | (loop.mode << 1) | (numbers["run"] << 8) | (int(loop.sticky_mismatch) << 25))
+        if tag == "corr_status":
+            run = self.current(channel)
+            running = run is not None and run.end_block is None
+            return int(running) | (numbers["lane_run"] << 8) | (numbers["lane_seq"] << 16)
+        if tag in ("late_corr_count", "irq_late_corr"):
+            count = sum(len([late for late in run.tracked.nco.late_corrections
+                             if late < band_block(run.band, block)])
+                        for runs in self.runs.values() for run in runs)
+            return count if tag == "late_corr_count" else int(count > 0) << DEFS["IRQ_LATE_CORR"]
         if tag == "lstat":
             loop = self.current(channel).loop
             return loop.statuses[-1].word() if loop.statuses else 0
@@ -802,7 +938,7 @@ def register_cases(model, path):
 def measurement_cases(model, records_path, first_epoch):
     """Measurement records up to the STOP against the model's snapshots."""
     spec = model.spec
-    stop = min(block for block, step in model.steps if step[0] == "stop")
+    stop = max(block for block, step in model.steps if step[0] == "stop")
     last_count = 2 * BLOCK * (stop - QUIET_BEFORE)
     channels = CHANNELS[spec.build]
     expected = {}
@@ -920,6 +1056,21 @@ def corner_cases(model):
                               "two detections or more, LOST, no fallback or state change", notes[-1]))
             if not external and [change[1] for change in run.control.changes] != [5]:
                 cases.append((f"channel {channel}", "scalar channel", "LOST", run.control.changes))
+    if kind == "corr_consecutive":
+        for channel, runs in model.runs.items():
+            blocks = [record.block for record in runs[0].loop.records]
+            pairs = sum(1 for before, after in zip(blocks, blocks[1:]) if after == before + 1)
+            notes.append(f"channel {channel} {len(blocks)} integrations, {pairs} in consecutive blocks")
+            if pairs < 4:
+                cases.append((f"channel {channel}", "integrations ending in consecutive blocks", "4 or more", pairs))
+    if kind == "run_reuse":
+        # the restarted channel 1 comes 256 STARTs after its first run, which
+        # wrote corrections; channel 0 comes 256 STARTs after the reset
+        first, again = model.runs[1][0], model.runs[1][-1]
+        notes.append(f"channel 1 run {first.loop.run} wrote {first.loop.sequence} corrections, run "
+                     f"{again.loop.run} follows, channel 0 run {model.runs[0][-1].loop.run}")
+        if not first.loop.sequence or len(model.runs[1]) != 2:
+            cases.append(("channel 1", "corrections of the first run", "some", first.loop.sequence))
     for note in notes:
         print(f"check: {note}")
     return cases
@@ -929,7 +1080,18 @@ def check(folder, start_block, disc_path, meas_path, regs_path, first_epoch):
     model = ModelRun(folder, start_block)
     model.simulate()
     records = model.records()
-    cases = compare_disc(records, read_disc_records(disc_path))
+    entries = read_disc_records(disc_path)
+    margin = model.spec.corner.get("compare_margin")
+    if margin is not None:
+        # records near the STOP may or may not meet it in the loop
+        stop = max(block for block, step in model.steps if step[0] == "stop")
+        band_of = {item.channel: item.band for item in model.spec.satellites}
+
+        def kept(record):
+            return record.block < band_block(band_of[record.channel], stop) - margin
+        records = [record for record in records if kept(record)]
+        entries = [(entry, unknown) for entry, unknown in entries if kept(DiscRecord.unpack(entry))]
+    cases = compare_disc(records, entries)
     cases += truth_count_cases(model.spec, model.scenario, records)
     cases += register_cases(model, regs_path)
     if model.spec.corner.get("measure"):

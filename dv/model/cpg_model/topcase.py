@@ -279,11 +279,12 @@ def loop_commands(script, loop_base, config, assist_en):
     script.write(loop_base + 0x30, config.s_ff | (config.s_fr << 8) | (config.s_dp << 16) | (config.s_di << 24))
 
 
-def start_commands(script, spec, scenario, start_block, words=None, configs=None):
+def start_commands(script, spec, scenario, start_block, words=None, configs=None, mode=MODE_PLL, idle=()):
     """Time set, then per channel its rings, loop settings, staging words and START.
 
     words gives the staged aiding word of a channel and configs its loop
-    settings where they differ from loop_config().
+    settings where they differ from loop_config(). Channels in idle get their
+    settings but no START.
     """
     time_set_commands(script, start_block)
     for index, item in enumerate(spec.satellites):
@@ -309,8 +310,10 @@ def start_commands(script, spec, scenario, start_block, words=None, configs=None
             script.write(base + 0x10 + 4 * number, word)
         if words is not None:
             script.write(base + 0x6C, words.get(channel, 0))
+        if channel in idle:
+            continue
         script.write(base + 0x04, block)
-        script.write(base + 0x08, MODE_PLL)
+        script.write(base + 0x08, mode)
         script.write(base + 0x00, 1)
         script.check(base + 0x60, 0x5, 0xFF)
 

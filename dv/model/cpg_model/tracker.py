@@ -11,6 +11,22 @@ REASON_COMMAND, REASON_LOCK, REASON_UNLOCK, REASON_LOST = 1, 2, 3, 4
 STATE_MODES = {STATE_PULL_IN: 1, STATE_PLL_LOCK: 2, STATE_TRACKING: 3}
 
 
+def next_run(run, lane_run):
+    """Run number of the next START or HANDOVER: one up, skipping 0 and the lane's last applied run."""
+    following = (run + 1) & 0xFF
+    while following in (0, lane_run):
+        following = (following + 1) & 0xFF
+    return following
+
+
+def next_seq(seq, lane_seq):
+    """Mailbox sequence number of the next entry: one up, or two where one gives the lane's last acted."""
+    following = (seq + 1) & 0xFF
+    if following == lane_seq:
+        following = (following + 1) & 0xFF
+    return following
+
+
 class ChannelControl:
     """State of one channel in cpg_chan, judged on every loop status word.
 
