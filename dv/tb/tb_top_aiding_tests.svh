@@ -213,10 +213,11 @@
     logic   [31:0] written;
     longint        start_block;
     string         scenario;
+    string         aiding_case;
 
     scenario = name;
-    void'($value$plusargs("aiding_case=%s", scenario));
-    run_model($sformatf("scenario --name aiding_%s --build %s --out .", scenario, L5_EN ? "l1l5" : "l1"));
+    if ($value$plusargs("aiding_case=%s", aiding_case)) scenario = {"aiding_", aiding_case};
+    run_model($sformatf("scenario --name %s --build %s --out .", scenario, L5_EN ? "l1l5" : "l1"));
     u_l1.open_file("band_l1.hex");
     if (L5_EN) u_l5.open_file("band_l5.hex");
     aiding_regs_file = $fopen("regs.log", "w");

@@ -711,3 +711,27 @@ top_mit_regs_l1l5_FILES := dv/tb/files_l1l5.f
 top_mit_regs_l1l5_TOP := tb_top
 top_mit_regs_l1l5_ARGS := +test=mit_regs +reset_sync_edges=2 +max_cycles=2000000
 top_mit_regs_l1l5_SEED := 160
+
+# Loop corrections of integrations ending in consecutive blocks (a code period
+# of 1.17 blocks), and run numbers reused after 256 STARTs
+
+TESTS += top_corr_consecutive_l1
+top_corr_consecutive_l1_FILES := dv/tb/files_l1.f
+top_corr_consecutive_l1_TOP := tb_top
+top_corr_consecutive_l1_ARGS := +test=corr_consecutive +reset_sync_edges=2 +max_cycles=3000000
+top_corr_consecutive_l1_SEED := 151
+top_corr_consecutive_l1_TIMEOUT := 900
+
+TESTS += top_corr_consecutive_l1l5
+top_corr_consecutive_l1l5_FILES := dv/tb/files_l1l5.f
+top_corr_consecutive_l1l5_TOP := tb_top
+top_corr_consecutive_l1l5_ARGS := +test=corr_consecutive +reset_sync_edges=2 +max_cycles=3000000
+top_corr_consecutive_l1l5_SEED := 152
+top_corr_consecutive_l1l5_TIMEOUT := 900
+
+TESTS += top_run_reuse_l1
+top_run_reuse_l1_FILES := dv/tb/files_l1.f
+top_run_reuse_l1_TOP := tb_top
+top_run_reuse_l1_ARGS := +test=run_reuse +reset_sync_edges=2 +max_cycles=6000000
+top_run_reuse_l1_SEED := 153
+top_run_reuse_l1_TIMEOUT := 1200
