@@ -1288,6 +1288,49 @@ the C/N0 of the finding trips both detectors by chance only over seconds of
 signal. The aiding tests are not in the coverage list. Each runs 4 to 10 ms of
 signal, several minutes of coverage simulation per millisecond.
 
+Correction table and run numbers
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Two more tests run on the aiding scenarios' steps and ``aiding-check``, with
+scenarios of their own (``corr_consecutive`` and ``run_reuse``). Every channel
+starts in FLL_PLL with its filters designed for its real code period and
+writes a discriminator record of every integration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - What it does
+     - Checks
+   * - ``top_corr_consecutive``
+     - L1 channel 0 tracks a loaded random 60-chip code (and L5 channel 24 a
+       300-chip code in the L1/L5 build) at 55 dB-Hz, no data, ``INT_LEN``
+       1. A code period is 1,200 tracking samples, 1.17 blocks, so most
+       pairs of integrations end in consecutive blocks and their corrections
+       are due at consecutive blocks, held in the two entries of the table.
+       About 4 ms, 59 integrations on L1 and 120 on L5.
+     - Every record and its count, in particular ``CODE_DLL``, ``FREQ_O`` and
+       ``RATE_O`` with every correction applied once at its due block;
+       ``LATE_CORR_COUNT`` 0 and no LATE_CORR interrupt; channel, loop and
+       correlator ``STATUS``. Records from three blocks before the STOP on are
+       left out, because the STOP can meet them in the loop or not. The model
+       run must hold at least four pairs in consecutive blocks per channel.
+   * - ``top_run_reuse_l1``
+     - Channel 1 starts as run 1, writes corrections for about 4 ms and
+       stops. Channel 1 and then channel 0, which has had no START since the
+       reset, each get 255 STARTs for a block 1,000 blocks ahead, which
+       replace one another before the lane acts on them, and a STOP. Both
+       then start in the same block and run for about 3 ms. With run numbers
+       that wrapped, channel 0 would get run 0, the table's reset entry, and
+       channel 1 run 1, whose last correction is still in the table.
+     - ``LATE_CORR_COUNT`` 0 and no LATE_CORR interrupt; no LATE_CORR flag in
+       the measurement records; the offset part of every record of the new
+       runs free of the earlier run's correction; the run numbers in channel
+       and loop ``STATUS`` (run 1 for channel 0, run 3 for channel 1, having
+       skipped 0 and the lane's run 1) and the run and sequence numbers in
+       the correlator's per-channel ``STATUS``.
+
 Fetch deadline, record load and the closed vector loop
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
