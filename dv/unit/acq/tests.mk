@@ -42,6 +42,13 @@ acq_drift_l5_ARGS := +case=$(ACQ_CASES)/acq_drift_l5.case +model=$(ACQ_MODEL)
 acq_drift_l5_SEED := 30
 acq_drift_l5_TIMEOUT := 900
 
+# the split sum of the search slots against a plain sum, edge and random operands
+TESTS += acq_post_sum
+acq_post_sum_FILES := dv/unit/acq/files_sum.f
+acq_post_sum_TOP := tb_acqpost_sum
+acq_post_sum_SEED := 40
+acq_post_sum_TIMEOUT := 120
+
 # directed checks
 $(eval $(call acq_test,acq_mf_load,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_mix_l5.case +case1=$(ACQ_CASES)/acq_mix_l1.case,8,900,))
 $(eval $(call acq_test,acq_late,tb_acq,+test=late +case0=$(ACQ_CASES)/acq_l1_basic.case,9,300,))
