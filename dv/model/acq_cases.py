@@ -180,6 +180,11 @@ CASES = [
           code_kind=1, res_freq=30.0, seed=12, mf_shift=2, feed_gap=5),
     build("acq_mix_l1", band=0, build_l5=1, slot=1, coh_log2=3, noncoh=0, hyp=300.5,
           res_freq=-30.0, seed=13, feed_gap=10, map_en=1),
+    # bin word 1,000 and rate word 12,345 are too small for any code drift
+    # (D_f = D_r = 0), so every rate and bin starts from delta 0
+    build("acq_l1_drift_zero", slot=1, coh_log2=3, noncoh=0, hyp=100.5, code_kind=1,
+          code_len=300, code_chip=100, bin_hz=1000 * (FS_BAND / 2) / 2 ** 48,
+          rate_step_hz=12345 * (FS_BAND / 2) ** 2 / 2 ** 72, seed=19, cn0=48.0, map_en=1),
 ]
 
 

@@ -93,6 +93,41 @@ function automatic int find_record(int slot);
   return found;
 endfunction
 
+// every cell of the map against the bit-exact model's map of the case
+task automatic check_model_map(input int slot);
+  string model;
+  string command;
+  string file_name;
+  int status;
+  int differ;
+  logic [127:0] expected[8192];
+  void'($value$plusargs("model=%s", model));
+  file_name = $sformatf("model_map%0d.hex", slot);
+  command = {"python3 ", model, "/acq_map.py ", case_path[slot], " ", file_name};
+  status = $system(command);
+  if (status != 0) begin
+    fail($sformatf("%s exited with %0d", command, status));
+    return;
+  end
+  for (int a = 0; a < 8192; a++) expected[a] = 'x;
+  $readmemh(file_name, expected);
+  differ = 0;
+  for (int a = 0; a < 8192; a++) begin
+    for (int i = 0; i < 4; i++) begin
+      if (map_beats[slot][a][32*i+:32] !== expected[a][32*i+:32]) begin
+        if (differ < 8) begin
+          fail($sformatf("slot %0d map rate %0d bin %0d hypothesis %0d: %h, model %h", slot,
+                         a / 2048, (a / 128) % 16, 4 * (a % 128) + i, map_beats[slot][a][32*i+:32],
+                         expected[a][32*i+:32]));
+        end
+        differ++;
+      end
+    end
+  end
+  if (differ > 8) fail($sformatf("slot %0d map: %0d cells differ from the model", slot, differ));
+  $display("slot %0d map compared with the model: %0d of 32768 cells differ", slot, differ);
+endtask
+
 // the map of a record: its sum gives the floor and its cells the peaks
 task automatic check_map(input int slot, input logic [1023:0] record);
   logic [31:0] w0;
@@ -117,6 +152,7 @@ task automatic check_map(input int slot, input logic [1023:0] record);
     cell_value = map_beats[slot][field[14:2]][32*field[1:0]+:32];
     if (cell_value != rec_word(record, 20 + p)) fail($sformatf("map cell of peak %0d differs", p));
   end
+  if ($test$plusargs("model")) check_model_map(slot);
 endtask
 
 // record against the bit-exact fields and the detector

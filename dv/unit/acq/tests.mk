@@ -2,6 +2,7 @@
 
 ACQ_FILES := dv/unit/acq/files.f
 ACQ_CASES := $(abspath dv/tests/cases)
+ACQ_MODEL := $(abspath dv/model)
 
 define acq_test
 TESTS += $(1)
@@ -24,6 +25,9 @@ $(eval $(call acq_test,acq_l5_rate,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/ac
 $(eval $(call acq_test,acq_l5_epoch_start,tb_acq_l1l5,+test=case +case0=$(ACQ_CASES)/acq_l5_epoch_start.case,17,900,))
 $(eval $(call acq_test,acq_l1_epoch_assist,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_l1_epoch_assist.case,18,600,))
 
+# no code drift in any rate or bin, every map cell against the model's map
+$(eval $(call acq_test,acq_l1_drift_zero,tb_acq,+test=case +case1=$(ACQ_CASES)/acq_l1_drift_zero.case +model=$(ACQ_MODEL),39,300,))
+
 # residual inside the grid (rate, Doppler and delay on or midway), as in the sweep below
 $(eval $(call acq_test,acq_sweep_l1_ca_mid,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_sweep_l1_ca_mid.case,21,600,))
 $(eval $(call acq_test,acq_sweep_l1_boc_on,tb_acq,+test=case +case0=$(ACQ_CASES)/acq_sweep_l1_boc_on.case,22,600,))
@@ -34,7 +38,6 @@ $(eval $(call acq_test,acq_sweep_l1_long_mid,tb_acq,+test=case +case0=$(ACQ_CASE
 
 # drift-compensated non-coherent sums over 64 blocks, cpg_acqpost fed by the model
 ACQ_POST_FILES := dv/unit/acq/files_post.f
-ACQ_MODEL := $(abspath dv/model)
 TESTS += acq_drift_l5
 acq_drift_l5_FILES := $(ACQ_POST_FILES)
 acq_drift_l5_TOP := tb_acqpost
