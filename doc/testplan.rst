@@ -990,6 +990,33 @@ partial sums for 64 blocks of N = 8 with a bin at 400 Hz, a drift of four
 hypotheses. ``make acq-sweep`` (48 points on the bit-exact model) and
 ``make acq-drift-long`` (L1, N = 128, M = 64, 30 Hz/s) run outside CI.
 
+Two tests check the start values of the code drift, which the search slot adds
+as two complemented words and a term of 2 in registered halves. When the drift
+steps are zero both low halves are all ones, and the carry out of the low half
+is 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - What it does
+     - Checks
+   * - ``acq_l1_drift_zero``
+     - One L1 search on slot 1 of the L1 build (random code of 300 chips,
+       N = 8, M = 1, ``MAP_EN`` set) with a bin spacing of 1,000 and a rate
+       step of 12,345, so that D_f = D_r = 0 and no rate or bin drifts.
+     - The record equal to the bit-exact model, and all 32,768 cells of the
+       map equal to the model's map, which ``dv/model/acq_map.py`` writes
+       from the case when the test runs.
+   * - ``acq_post_sum``
+     - ``cpg_acqpost_sum`` at 64 bits (split at 32) and 48 bits (split at
+       24) against a plain sum: every pair of edge words (low half all ones,
+       all ones less one, 0 or 1, high half all ones, 0 or random) with each
+       small term from 0 to 3, the start values of a zero drift, and 20,000
+       random sums.
+     - Every sum exact.
+
 The other acquisition tests run on the flop path of the RAM wrappers, so two
 are also built on the macro path (``dv/unit/acq/files_macros.f``, which
 defines ``CPG_RAM_MACROS`` and adds the macro models). A slot's sample buffer
