@@ -253,6 +253,15 @@ bit stream_run[2];
 longint stream_t[2];
 longint gap_at[2] = '{-1, -1};
 
+// From sample restart_at on, the indices go on from restart_index. With
+// restart_break the stream restarts as after an fe reset in the core: the L5
+// sample of the restart count comes one cycle before time_break, and the L1
+// pair of an odd restart count comes with time_break and ok low, because its
+// even half was dropped.
+longint restart_at[2] = '{-1, -1};
+longint restart_index[2] = '{0, 0};
+bit restart_break[2] = '{1'b0, 1'b0};
+
 task automatic drive_stream(input int slot);
   int value_i;
   int value_q;
@@ -260,6 +269,8 @@ task automatic drive_stream(input int slot);
   int idle;
   longint first;
   longint count;
+  longint index;
+  bit ok;
   bit l5;
   gap = int'(get(slot, "feed_gap"));
   first = get(slot, "first_index");
@@ -268,19 +279,39 @@ task automatic drive_stream(input int slot);
   stream_t[slot] = 0;
   while (stream_run[slot] && stream_t[slot] < count) begin
     tracking_sample(slot, stream_t[slot], value_i, value_q);
+    index = first + stream_t[slot];
+    ok = (stream_t[slot] != gap_at[slot]);
+    if (restart_at[slot] >= 0 && stream_t[slot] >= restart_at[slot]) begin
+      index = restart_index[slot] + stream_t[slot] - restart_at[slot];
+      if (restart_break[slot] && !l5 && stream_t[slot] == restart_at[slot]) begin
+        ok = 1'b0;
+        value_i = 0;
+        value_q = 0;
+      end
+    end
     @(posedge clk);
     if (l5) begin
       l5_stream_valid <= 1'b1;
-      l5_stream_index <= first + stream_t[slot];
+      l5_stream_index <= index;
       l5_stream_i <= 5'(value_i);
       l5_stream_q <= 5'(value_q);
-      l5_stream_ok <= (stream_t[slot] != gap_at[slot]);
+      l5_stream_ok <= ok;
     end else begin
       l1_stream_valid <= 1'b1;
-      l1_stream_index <= first + stream_t[slot];
+      l1_stream_index <= index;
       l1_stream_i <= 6'(value_i);
       l1_stream_q <= 6'(value_q);
-      l1_stream_ok <= (stream_t[slot] != gap_at[slot]);
+      l1_stream_ok <= ok;
+    end
+    if (restart_break[slot] && stream_t[slot] == restart_at[slot]) begin
+      fork
+        begin
+          if (l5) @(posedge clk);
+          time_break <= 1'b1;
+          @(posedge clk);
+          time_break <= 1'b0;
+        end
+      join_none
     end
     stream_t[slot]++;
     // one sample every gap cycles, or seven in every eight cycles at gap 1

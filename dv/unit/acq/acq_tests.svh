@@ -418,6 +418,51 @@ task automatic test_break();
   if (irq_count[11] != 1) fail("no SEARCH_ERROR interrupt for the time break");
 endtask
 
+// The stream restarts at count 11 in the middle of the search, as after an fe
+// reset, or skips one index with no time break
+task automatic test_restart(input bit with_break);
+  int index;
+  logic [31:0] w0;
+  logic [31:0] status;
+  longint expected;
+  restart_at[0] = get(0, "start_block") * 1024 - get(0, "first_index") + 30000;
+  restart_break[0] = with_break;
+  if (with_break) begin
+    restart_index[0] = (get(0, "band") != 0) ? 11 : 5;
+    expected = 5;
+  end else begin
+    restart_index[0] = get(0, "first_index") + restart_at[0] + 1;
+    expected = 1;
+  end
+  configure(0, get(0, "start_block"));
+  start_search(0);
+  stream_run[0] = 1'b1;
+  fork
+    drive_stream(0);
+  join_none
+  wait_idle(0);
+  stream_run[0] = 1'b0;
+  if (stream_t[0] <= restart_at[0]) fail("the search ended before the stream restarted");
+  slot_status(0, status);
+  if (status[7:4] != 4'(expected) || status[9]) begin
+    fail($sformatf("slot status %h, expected code %0d and no overrun", status, expected));
+  end
+  index = find_record(0);
+  if (index < 0) begin
+    fail("no record after the restart");
+  end else begin
+    w0 = rec_word(records[index], 0);
+    if (w0[19:16] != 4'(expected)) begin
+      fail($sformatf("record status %0d, expected %0d", w0[19:16], expected));
+    end
+    if (rec_word(records[index], 3) != 0 || rec_word(records[index], 20) != 0) begin
+      fail("a record of a search ended early holds a floor or peaks");
+    end
+  end
+  if (records.size() != 1) fail($sformatf("%0d records for one search", records.size()));
+  if (irq_count[11] != 1) fail($sformatf("%0d SEARCH_ERROR interrupts", irq_count[11]));
+endtask
+
 // assistance that runs out: one word of symbols one period long
 task automatic test_underrun();
   int index;
@@ -519,6 +564,8 @@ initial begin
     "evict": test_evict();
     "break": test_break();
     "underrun": test_underrun();
+    "restart": test_restart(1'b1);
+    "skip": test_restart(1'b0);
     default: fail({"unknown test ", test_name});
   endcase
   repeat (20) @(posedge clk);

@@ -51,6 +51,10 @@ $(eval $(call acq_test,acq_evict,tb_acq,+test=evict +case0=$(ACQ_CASES)/acq_l1_s
 $(eval $(call acq_test,acq_gap,tb_acq,+test=gap +case0=$(ACQ_CASES)/acq_l1_basic.case,13,300,))
 $(eval $(call acq_test,acq_break,tb_acq,+test=break +case0=$(ACQ_CASES)/acq_l1_basic.case,15,300,))
 $(eval $(call acq_test,acq_underrun,tb_acq,+test=underrun +case0=$(ACQ_CASES)/acq_l1_long.case,16,600,))
+$(eval $(call acq_test,acq_l5_restart,tb_acq_l1l5,+test=restart +case0=$(ACQ_CASES)/acq_l5_basic.case,39,300,))
+$(eval $(call acq_test,acq_l1_restart,tb_acq,+test=restart +case0=$(ACQ_CASES)/acq_l1_basic.case,40,300,))
+$(eval $(call acq_test,acq_l5_skip,tb_acq_l1l5,+test=skip +case0=$(ACQ_CASES)/acq_l5_basic.case,41,300,))
+$(eval $(call acq_test,acq_l1_skip,tb_acq,+test=skip +case0=$(ACQ_CASES)/acq_l1_basic.case,42,300,))
 
 # RAM macro path: both slots' sample buffers and all four correlation buffers
 # read on the tiled macros, an L5 search filling all 40 rows of slot 0's sample
