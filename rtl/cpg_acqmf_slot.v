@@ -583,6 +583,12 @@ module cpg_acqmf_slot #(
   wire quiet = engine_quiet && !tcfg_req_reg && !tcfg_wait_reg && !seg_req_reg &&
       !seg_wait_reg && !dma_req_reg && !dma_wait_reg;
 
+  // The L5 sample of a restarted count arrives one cycle before its time
+  // break, and the new index looks like a skip. A lost sample is therefore held
+  // for one cycle, so that a time break right behind it ends the search instead.
+  reg lost_reg;
+  reg lost_overrun_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg        <= `CPG_ASTATE_IDLE;
@@ -597,11 +603,14 @@ module cpg_acqmf_slot #(
       post_end_reg     <= 1'b0;
       end_sent_reg     <= 1'b0;
       to_post_reg      <= 1'b0;
+      lost_reg         <= 1'b0;
+      lost_overrun_reg <= 1'b0;
     end else begin
       error_pulse_reg  <= 1'b0;
       engine_start_reg <= 1'b0;
       post_start_reg   <= 1'b0;
       post_end_reg     <= 1'b0;
+      lost_reg         <= 1'b0;
       if (engine_seg_late) begin
         seg_late_reg <= 1'b1;
       end
@@ -651,13 +660,16 @@ module cpg_acqmf_slot #(
           if (time_break) begin
             end_status_reg <= `CPG_SEARCH_TIME_BREAK;
             state_reg      <= `CPG_ASTATE_STOP;
+          end else if (lost_reg) begin
+            overrun_reg    <= lost_overrun_reg;
+            end_status_reg <= `CPG_SEARCH_DATA_LOST;
+            state_reg      <= `CPG_ASTATE_STOP;
           end else if (cmd_abort) begin
             end_status_reg <= `CPG_SEARCH_ABORTED;
             state_reg      <= `CPG_ASTATE_STOP;
           end else if (sample_error || buffer_error) begin
-            overrun_reg    <= buffer_error || carrier_late;
-            end_status_reg <= `CPG_SEARCH_DATA_LOST;
-            state_reg      <= `CPG_ASTATE_STOP;
+            lost_reg         <= 1'b1;
+            lost_overrun_reg <= buffer_error || carrier_late;
           end else if (engine_underrun) begin
             end_status_reg <= `CPG_SEARCH_ASSIST_UNDERRUN;
             state_reg      <= `CPG_ASTATE_STOP;
