@@ -1010,6 +1010,38 @@ registers, one per group of macro rows, and the bound checker asserts in
 every cycle after reset that all of them are equal. A copy that was made to
 count by two fails ``acq_l1_basic`` on that assertion.
 
+Acquisition searches ended by the stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After an fe reset the core delivers the L5 sample of the restart count one
+cycle before ``time_break``, and its index is lower than the one the slot
+expects. The L1 pair of an odd restart count comes with ``time_break`` and
+``ok`` low. These tests drive ``cpg_acq`` with the stream restarting at count
+11 in this order, 30,000 samples into the search, and compare a restart with a
+real skip that no time break follows. Each expects one record, holding the
+status and no floor or peaks, one SEARCH_ERROR and ``OVERRUN`` clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+     - Expected status
+   * - ``acq_l5_restart``
+     - L5 search on slot 0 of the L1/L5 build, index 11 then ``time_break``
+       one cycle later
+     - TIME_BREAK in ``STATUS`` and the record
+   * - ``acq_l1_restart``
+     - L1 search, index 5 with ``ok`` low and ``time_break`` in the same
+       cycle
+     - TIME_BREAK in ``STATUS`` and the record
+   * - ``acq_l5_skip``
+     - L5 search, one index skipped, no time break
+     - DATA_LOST in ``STATUS`` and the record
+   * - ``acq_l1_skip``
+     - L1 search, one index skipped, no time break
+     - DATA_LOST in ``STATUS`` and the record
+
 Code bias near zero Doppler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
