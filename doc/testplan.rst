@@ -408,6 +408,13 @@ builds the handed-over state from the record's seed words.
        a 10-chip secondary code at 45 dB-Hz, N = 8, M = 1).
      - As ``top_search_l1``, with the slot's ``BAND`` and the L5 ``K_aid``
        and ``G_nom`` written into its target.
+   * - ``top_search_fe_reset_l1``, ``top_search_fe_reset_l1l5``
+     - The search of ``top_search_l1`` (L1 build) or ``top_search_l5_l1l5``
+       (L1/L5 build), with ``fe_rst_n`` low for 1 to 60 ``fe_clk`` cycles
+       while slot 0 takes samples.
+     - One record with status TIME_BREAK, slot ``STATUS`` idle with code
+       TIME_BREAK and neither ``REFUSED`` nor ``OVERRUN``, SEARCH_ERROR and
+       TIME_BREAK raised.
    * - ``top_search_pair_l1l5``
      - An L5 search on slot 0 and an L1 search on slot 1 at once (the cases of
        ``top_search_l5_l1l5`` and ``top_search_l1``, each from block 40 of its

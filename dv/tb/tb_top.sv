@@ -970,13 +970,10 @@ module tb_top;
 
   logic [31:0] result_words[32];
 
-  task automatic run_search(input string search_case, input bit handover);
+  // model run, setup and the search command
+  task automatic begin_search(input string search_case, input bit handover);
     integer      ring;
     logic [31:0] block;
-    logic [31:0] tail;
-    logic [31:0] status;
-    logic [31:0] value;
-    integer      file;
 
     run_model($sformatf("search --case %s --build %s --out .%s", search_case, L5_EN ? "l1l5" : "l1",
                         handover ? " --handover" : ""));
@@ -1002,6 +999,17 @@ module tb_top;
     if (block + 4 > SEARCH_BLOCK) fail($sformatf("setup ended in block %0d, search starts at %0d", block, SEARCH_BLOCK));
     run_script("search.txt");
     mark_rate("search");
+  endtask
+
+  task automatic run_search(input string search_case, input bit handover);
+    integer      ring;
+    logic [31:0] tail;
+    logic [31:0] status;
+    logic [31:0] value;
+    integer      file;
+
+    begin_search(search_case, handover);
+    ring = integer'(`CPG_RING_ACQ_RESULT);
 
     // record
     tail = 0;
@@ -1042,6 +1050,46 @@ module tb_top;
 
   task automatic test_search(input string search_case);
     run_search(search_case, 1'b0);
+    finish();
+  endtask
+
+  // An fe reset of 1 to 60 fe_clk cycles while slot 0 takes samples ends the
+  // search with TIME_BREAK, in a record and in STATUS
+  task automatic test_search_fe_reset(input string search_case);
+    integer      ring;
+    logic [31:0] tail;
+    logic [31:0] status;
+    logic [31:0] header;
+    integer      cycles;
+
+    begin_search(search_case, 1'b0);
+    ring = integer'(`CPG_RING_ACQ_RESULT);
+    do begin
+      wait_core(2000);
+      u_axil.read(REG_SLOT0_STATUS, status);
+    end while (status[2:0] != 3'd3 && core_cycles < max_cycles - 20000);
+    if (status[2:0] != 3'd3) begin
+      fail($sformatf("slot 0 never took samples, STATUS %08h", status));
+      finish();
+    end
+    wait_core(20000);
+    cycles = $urandom_range(1, 60);
+    $display("%t fe reset of %0d cycles during the search", $realtime, cycles);
+    fe_reset(cycles);
+
+    tail = 0;
+    while (tail == 0 && core_cycles < max_cycles - 20000) begin
+      wait_core(4000);
+      u_axil.read(ring_reg(ring, RING_TAIL), tail);
+    end
+    if (tail != 1) fail($sformatf("result ring tail %0d after one search", tail));
+    header = u_mem.peek32(RESULT_RING_BASE);
+    if (header[19:16] != 4'd5) fail($sformatf("record status %0d after an fe reset", header[19:16]));
+    u_axil.read(REG_SLOT0_STATUS, status);
+    if (status[2:0] != 0 || status[7:4] != 4'd5 || status[9:8] != 0)
+      fail($sformatf("slot 0 STATUS %08h after an fe reset", status));
+    u_axil.read_check(REG_IRQ_STATUS, 32'h1 << `CPG_IRQ_SEARCH_ERROR, 32'h1 << `CPG_IRQ_SEARCH_ERROR);
+    u_axil.read_check(REG_IRQ_STATUS, 32'h1 << `CPG_IRQ_TIME_BREAK, 32'h1 << `CPG_IRQ_TIME_BREAK);
     finish();
   endtask
 
@@ -1152,6 +1200,7 @@ module tb_top;
         test_track(test_name);
       "wipe", "mismatch": test_assist(test_name);
       "search_l1", "search_l5": test_search(test_name.substr(7, 8));
+      "search_fe_reset_l1", "search_fe_reset_l5": test_search_fe_reset(test_name.substr(16, 17));
       "bias_pull": test_bias_pull();
       "handover": test_handover();
       "handover_late": test_handover_late();

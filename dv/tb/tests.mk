@@ -218,6 +218,19 @@ top_search_l5_l1l5_TOP := tb_top
 top_search_l5_l1l5_ARGS := +test=search_l5 +reset_sync_edges=2 +max_cycles=6000000
 top_search_l5_l1l5_SEED := 53
 
+# An fe reset of 1 to 60 fe_clk cycles while slot 0 takes samples
+TESTS += top_search_fe_reset_l1
+top_search_fe_reset_l1_FILES := dv/tb/files_l1.f
+top_search_fe_reset_l1_TOP := tb_top
+top_search_fe_reset_l1_ARGS := +test=search_fe_reset_l1 +reset_sync_edges=2 +max_cycles=6000000
+top_search_fe_reset_l1_SEED := 162
+
+TESTS += top_search_fe_reset_l1l5
+top_search_fe_reset_l1l5_FILES := dv/tb/files_l1l5.f
+top_search_fe_reset_l1l5_TOP := tb_top
+top_search_fe_reset_l1l5_ARGS := +test=search_fe_reset_l5 +reset_sync_edges=2 +max_cycles=6000000
+top_search_fe_reset_l1l5_SEED := 163
+
 # A search, 20 ms with no channel running, then the handover. A 100-ms gap took
 # 9 and 11 minutes on a loaded machine.
 TESTS += top_handover_gap_l1
