@@ -408,6 +408,13 @@ builds the handed-over state from the record's seed words.
        a 10-chip secondary code at 45 dB-Hz, N = 8, M = 1).
      - As ``top_search_l1``, with the slot's ``BAND`` and the L5 ``K_aid``
        and ``G_nom`` written into its target.
+   * - ``top_search_fe_reset_l1``, ``top_search_fe_reset_l1l5``
+     - The search of ``top_search_l1`` (L1 build) or ``top_search_l5_l1l5``
+       (L1/L5 build), with ``fe_rst_n`` low for 1 to 60 ``fe_clk`` cycles
+       while slot 0 takes samples.
+     - One record with status TIME_BREAK, slot ``STATUS`` idle with code
+       TIME_BREAK and neither ``REFUSED`` nor ``OVERRUN``, SEARCH_ERROR and
+       TIME_BREAK raised.
    * - ``top_search_pair_l1l5``
      - An L5 search on slot 0 and an L1 search on slot 1 at once (the cases of
        ``top_search_l5_l1l5`` and ``top_search_l1``, each from block 40 of its
@@ -1059,6 +1066,38 @@ The matched filter keeps the read address of the sample buffers in several
 registers, one per group of macro rows, and the bound checker asserts in
 every cycle after reset that all of them are equal. A copy that was made to
 count by two fails ``acq_l1_basic`` on that assertion.
+
+Acquisition searches ended by the stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After an fe reset the core delivers the L5 sample of the restart count one
+cycle before ``time_break``, and its index is lower than the one the slot
+expects. The L1 pair of an odd restart count comes with ``time_break`` and
+``ok`` low. These tests drive ``cpg_acq`` with the stream restarting at count
+11 in this order, 30,000 samples into the search, and compare a restart with a
+real skip that no time break follows. Each expects one record, holding the
+status and no floor or peaks, one SEARCH_ERROR and ``OVERRUN`` clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+     - Expected status
+   * - ``acq_l5_restart``
+     - L5 search on slot 0 of the L1/L5 build, index 11 then ``time_break``
+       one cycle later
+     - TIME_BREAK in ``STATUS`` and the record
+   * - ``acq_l1_restart``
+     - L1 search, index 5 with ``ok`` low and ``time_break`` in the same
+       cycle
+     - TIME_BREAK in ``STATUS`` and the record
+   * - ``acq_l5_skip``
+     - L5 search, one index skipped, no time break
+     - DATA_LOST in ``STATUS`` and the record
+   * - ``acq_l1_skip``
+     - L1 search, one index skipped, no time break
+     - DATA_LOST in ``STATUS`` and the record
 
 Code bias near zero Doppler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
