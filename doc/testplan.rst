@@ -368,7 +368,8 @@ Every test runs in both builds on a fixed seed. The names below are the
 
 The search and handover tests run in one build each, because their cost is in
 the search itself, except the late handover, which runs in both builds with an
-L5 search and channel in the L1/L5 build. The model command ``search`` writes
+L5 search and channel in the L1/L5 build, and the searches ended by an fe
+reset, which stop early in both builds. The model command ``search`` writes
 the scenario, the register script that loads the codes and target settings of
 the slot's target, and the script that fills the slot's prediction ring, writes
 the slot's registers and starts the search at block 40. ``search-check``
@@ -442,6 +443,21 @@ builds the handed-over state from the record's seed words.
        and the ``handover_after_4s`` condition seen by ``cpg_tb_cover.sv``,
        which reports it to the testbench because the simulator counts no
        cover property; every record bit for bit.
+   * - ``top_search_fe_reset``
+     - Three rounds, each starting the build's searches at block 40 and
+       holding ``fe_rst_n`` low for 1, 23 and 60 ``fe_clk`` cycles while every
+       slot samples, 0.5, 1 and 1.5 ms into the L1 search. The L1/L5 build
+       runs the L5 search on slot 0 and the L1 search on slot 1 at once, the
+       L1 build the L1 search on slot 0. The band ports send random samples,
+       and the restarted count lets the next round start the same searches.
+       The model command ``topbreak`` writes the scripts and checks the
+       records.
+     - Each slot sampling before the reset, then idle with last status
+       TIME_BREAK (5); one record per slot and round, numbered in ring order,
+       with status 5, floor 0, no peaks and the seed head of the slot's
+       settings (every word but the saturations equal to the model);
+       ``LAST`` and ``FLOOR`` of each slot; ``RESULT_NEXT``; SEARCH_ERROR and
+       TIME_BREAK raised.
 
 ``model_selftest`` runs the model's own self-test (both NCO engines against
 each other and against every lane case, and the loop's tables and example

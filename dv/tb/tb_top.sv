@@ -677,6 +677,16 @@ module tb_top;
     if (status != 0) fail($sformatf("model command failed (%0d): %s", status, arguments));
   endtask
 
+  // A command of one of the model's own modules (cpg_model.<module>)
+  task automatic run_model_in(input string module_name, input string arguments);
+    string command;
+    integer status;
+    command = {"PYTHONPATH=", root, "/dv/model python3 -m cpg_model.", module_name, " ", arguments};
+    $display("%t model: %s %s", $realtime, module_name, arguments);
+    status = $system(command);
+    if (status != 0) fail($sformatf("model command failed (%0d): %s %s", status, module_name, arguments));
+  endtask
+
   // Lines: W addr data, R addr data mask, Q addr data mask cycles (poll until
   // equal), M addr beat, P cycles, # comment
   task automatic run_script(input string path);
@@ -1172,6 +1182,7 @@ module tb_top;
       "mit_fe_reset": test_mit_fe_reset();
       "mit_search": test_mit_search();
       "mit_regs": test_mit_regs();
+      "search_fe_reset": test_search_fe_reset();
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);

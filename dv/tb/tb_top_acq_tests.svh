@@ -311,3 +311,92 @@ task automatic test_search_pair;
               ));
   finish();
 endtask
+
+// ---------------------------------------------------------------------
+// Searches ended by an fe reset
+// ---------------------------------------------------------------------
+// Each round starts the build's searches at block 40 (an L5 search on slot 0
+// and an L1 search on slot 1 in the L1/L5 build, an L1 search on slot 0 in
+// the L1 build), holds fe_rst_n low for the round's width while every slot
+// samples, and expects each search to end with TIME_BREAK. The band ports
+// send random samples. The reset restarts the count, so the next round starts
+// the same searches again.
+localparam integer BREAK_ROUNDS = 3;
+localparam integer BREAK_WIDTHS[BREAK_ROUNDS] = '{1, 23, 60};
+localparam integer BREAK_RING_SIZE = 16;
+localparam [31:0] TIME_BREAK_STATUS = 32'd5;
+
+task automatic test_search_fe_reset;
+  integer      slots;
+  integer      ring;
+  integer      slot;
+  integer      records;
+  longint      reset_count;
+  logic [31:0] status;
+  logic [31:0] last;
+  bit          seen  [2];
+
+  slots = L5_EN ? 2 : 1;
+  run_model_in("topbreak", $sformatf("write --build %s --out .", L5_EN ? "l1l5" : "l1"));
+  if (total_errors() != 0) finish();
+
+  power_on();
+  run_script("setup.txt");
+  ring = integer'(`CPG_RING_ACQ_RESULT);
+  u_axil.write(ring_reg(ring, 0), RESULT_RING_BASE[31:0]);
+  u_axil.write(ring_reg(ring, 1), 32'(RESULT_RING_BASE[39:32]));
+  u_axil.write(ring_reg(ring, RING_SIZE), BREAK_RING_SIZE);
+  u_axil.write(ring_reg(ring, RING_CTRL), 32'h1);
+  records = 0;
+
+  for (integer round = 0; round < BREAK_ROUNDS; round++) begin
+    u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    check_search_block(REG_BLOCK_L1);
+    if (L5_EN) check_search_block(REG_BLOCK_L5);
+    run_script("search.txt");
+
+    // every slot samples when the reset comes
+    reset_count = 2 * 1024 * longint'(SEARCH_BLOCK) + 20460 * (longint'(round) + 1);
+    while (u_l1.count < reset_count) wait_fe(256);
+    for (slot = 0; slot < slots; slot++) begin
+      u_axil.read(16'h0804 + 16'(64 * slot), status);
+      if (status[2:0] != 3)
+        fail($sformatf("round %0d: slot %0d STATUS %08h before the fe reset, expected sampling (3)",
+                       round, slot, status));
+    end
+    $display("%t round %0d: fe_rst_n low for %0d cycles at count %0d", $realtime, round,
+             BREAK_WIDTHS[round], u_l1.count);
+    fe_reset(BREAK_WIDTHS[round]);
+    mark_rate($sformatf("reset %0d", round));
+    wait_results(records + slots);
+
+    // one record of each slot, numbered in the order they were written
+    seen = '{1'b0, 1'b0};
+    for (integer entry = records; entry < records + slots; entry++) begin
+      read_result(entry);
+      slot = integer'(result_words[0][20]);
+      if (slot >= slots || seen[slot]) begin
+        fail($sformatf("round %0d: record %0d of slot %0d", round, entry, slot));
+        continue;
+      end
+      seen[slot] = 1'b1;
+      write_result($sformatf("record_%0d.hex", entry));
+      u_axil.read(16'h0804 + 16'(64 * slot), status);
+      if (status[2:0] != 0 || 32'(status[7:4]) != TIME_BREAK_STATUS)
+        fail($sformatf("round %0d: slot %0d STATUS %08h after the fe reset, expected idle with status %0d",
+                       round, slot, status, TIME_BREAK_STATUS));
+      u_axil.read((slot != 0) ? REG_LAST1 : REG_LAST0, last);
+      if ((last & 32'h800F_FFFF) != (32'h8000_0000 | (TIME_BREAK_STATUS << 16) | 32'(entry)))
+        fail($sformatf("round %0d: LAST%0d %08h, expected record %0d with status %0d",
+                       round, slot, last, entry, TIME_BREAK_STATUS));
+      u_axil.read_check((slot != 0) ? REG_FLOOR1 : REG_FLOOR0, 32'h0);
+      run_model_in("topbreak", $sformatf("check --dir . --record record_%0d.hex --slot %0d --number %0d",
+                                         entry, slot, entry));
+    end
+    records += slots;
+    u_axil.read_check(REG_RESULT_NEXT, 32'(records), 32'hFFFF);
+    u_axil.read_check(REG_IRQ_STATUS, (32'h1 << `CPG_IRQ_SEARCH_ERROR) | (32'h1 << `CPG_IRQ_TIME_BREAK),
+                      (32'h1 << `CPG_IRQ_SEARCH_ERROR) | (32'h1 << `CPG_IRQ_TIME_BREAK));
+  end
+  finish();
+endtask

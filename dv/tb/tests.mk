@@ -711,3 +711,19 @@ top_mit_regs_l1l5_FILES := dv/tb/files_l1l5.f
 top_mit_regs_l1l5_TOP := tb_top
 top_mit_regs_l1l5_ARGS := +test=mit_regs +reset_sync_edges=2 +max_cycles=2000000
 top_mit_regs_l1l5_SEED := 160
+
+# Searches ended by an fe reset of 1, 23 and 60 fe_clk cycles, one round each
+TESTS += top_search_fe_reset_l1
+top_search_fe_reset_l1_FILES := dv/tb/files_l1.f
+top_search_fe_reset_l1_TOP := tb_top
+top_search_fe_reset_l1_ARGS := +test=search_fe_reset +reset_sync_edges=2 +max_cycles=6000000
+top_search_fe_reset_l1_SEED := 165
+top_search_fe_reset_l1_TIMEOUT := 1800
+
+TESTS += top_search_fe_reset_l1l5
+top_search_fe_reset_l1l5_FILES := dv/tb/files_l1l5.f
+top_search_fe_reset_l1l5_TOP := tb_top
+top_search_fe_reset_l1l5_ARGS := +test=search_fe_reset +reset_sync_edges=2 +max_cycles=6000000
+top_search_fe_reset_l1l5_SEED := 162
+top_search_fe_reset_l1l5_TIMEOUT := 1800
+
