@@ -365,6 +365,19 @@ Every test runs in both builds on a fixed seed. The names below are the
        ``MIT_FORCE_BLOCK`` and ``MIT_APPLY_STATUS`` (PENDING, REFUSED and
        FORCED) at each step; ``MIT_APPLY`` reads the last accepted block;
        SLVERR for every access to the L5 block in the L1 build.
+   * - ``top_mbox_seq_wrap``
+     - Channel 0 of ``track_one`` after ``rst_n``: 255 STARTs for a block 1,000
+       ahead, written back to back with nothing between, so the 256th entry
+       is the one whose SEQ would wrap to the lane's 0, then a START for the
+       block 3 ahead of ``BLOCK_L1``, tracked for 4 ms with measurement
+       records. The model command ``topseq`` writes the scripts with the run
+       and sequence numbers of the mailbox rules.
+     - ``RESULT`` 0x5 and ``ACCEPTED`` counting all 256; channel ``STATUS``
+       with run and sequence 255 after the first 255, then run 1 and
+       sequence 1 in TRACKING with ``chan_enable``; correlator ``STATUS``
+       0 until the last START, then running with run 1 and sequence 1;
+       ``chan_running`` and ``LAST_BLOCK``; every record from the start block
+       equal to the model.
 
 The search and handover tests run in one build each, because their cost is in
 the search itself, except the late handover, which runs in both builds with an

@@ -1137,6 +1137,7 @@ module tb_top;
   `include "tb_top_acq_tests.svh"
   `include "tb_top_aiding_tests.svh"
   `include "tb_top_mit_tests.svh"
+  `include "tb_top_chan_tests.svh"
 
   // ---------------------------------------------------------------------
   // Dispatch
@@ -1183,6 +1184,7 @@ module tb_top;
       "mit_search": test_mit_search();
       "mit_regs": test_mit_regs();
       "search_fe_reset": test_search_fe_reset();
+      "mbox_seq_wrap": test_mbox_seq_wrap();
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);

@@ -727,3 +727,17 @@ top_search_fe_reset_l1l5_ARGS := +test=search_fe_reset +reset_sync_edges=2 +max_
 top_search_fe_reset_l1l5_SEED := 162
 top_search_fe_reset_l1l5_TIMEOUT := 1800
 
+# 256 STARTs on channel 0, the last one tracked for 4 ms
+TESTS += top_mbox_seq_wrap_l1
+top_mbox_seq_wrap_l1_FILES := dv/tb/files_l1.f
+top_mbox_seq_wrap_l1_TOP := tb_top
+top_mbox_seq_wrap_l1_ARGS := +test=mbox_seq_wrap +reset_sync_edges=2 +max_cycles=5000000
+top_mbox_seq_wrap_l1_SEED := 163
+top_mbox_seq_wrap_l1_TIMEOUT := 1800
+
+TESTS += top_mbox_seq_wrap_l1l5
+top_mbox_seq_wrap_l1l5_FILES := dv/tb/files_l1l5.f
+top_mbox_seq_wrap_l1l5_TOP := tb_top
+top_mbox_seq_wrap_l1l5_ARGS := +test=mbox_seq_wrap +reset_sync_edges=2 +max_cycles=5000000
+top_mbox_seq_wrap_l1l5_SEED := 164
+top_mbox_seq_wrap_l1l5_TIMEOUT := 1800
