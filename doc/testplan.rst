@@ -365,10 +365,24 @@ Every test runs in both builds on a fixed seed. The names below are the
        ``MIT_FORCE_BLOCK`` and ``MIT_APPLY_STATUS`` (PENDING, REFUSED and
        FORCED) at each step; ``MIT_APPLY`` reads the last accepted block;
        SLVERR for every access to the L5 block in the L1 build.
+   * - ``top_mbox_seq_wrap``
+     - Channel 0 of ``track_one`` after ``rst_n``: 255 STARTs for a block 1,000
+       ahead, written back to back with nothing between, so the 256th entry
+       is the one whose SEQ would wrap to the lane's 0, then a START for the
+       block 3 ahead of ``BLOCK_L1``, tracked for 4 ms with measurement
+       records. The model command ``topseq`` writes the scripts with the run
+       and sequence numbers of the mailbox rules.
+     - ``RESULT`` 0x5 and ``ACCEPTED`` counting all 256; channel ``STATUS``
+       with run and sequence 255 after the first 255, then run 1 and
+       sequence 1 in TRACKING with ``chan_enable``; correlator ``STATUS``
+       0 until the last START, then running with run 1 and sequence 1;
+       ``chan_running`` and ``LAST_BLOCK``; every record from the start block
+       equal to the model.
 
 The search and handover tests run in one build each, because their cost is in
 the search itself, except the late handover, which runs in both builds with an
-L5 search and channel in the L1/L5 build. The model command ``search`` writes
+L5 search and channel in the L1/L5 build, and the searches ended by an fe
+reset, which stop early in both builds. The model command ``search`` writes
 the scenario, the register script that loads the codes and target settings of
 the slot's target, and the script that fills the slot's prediction ring, writes
 the slot's registers and starts the search at block 40. ``search-check``
@@ -408,7 +422,7 @@ builds the handed-over state from the record's seed words.
        a 10-chip secondary code at 45 dB-Hz, N = 8, M = 1).
      - As ``top_search_l1``, with the slot's ``BAND`` and the L5 ``K_aid``
        and ``G_nom`` written into its target.
-   * - ``top_search_fe_reset_l1``, ``top_search_fe_reset_l1l5``
+   * - ``top_search_fe_reset_slot_l1``, ``top_search_fe_reset_slot_l1l5``
      - The search of ``top_search_l1`` (L1 build) or ``top_search_l5_l1l5``
        (L1/L5 build), with ``fe_rst_n`` low for 1 to 60 ``fe_clk`` cycles
        while slot 0 takes samples.
@@ -449,6 +463,21 @@ builds the handed-over state from the record's seed words.
        and the ``handover_after_4s`` condition seen by ``cpg_tb_cover.sv``,
        which reports it to the testbench because the simulator counts no
        cover property; every record bit for bit.
+   * - ``top_search_fe_reset``
+     - Three rounds, each starting the build's searches at block 40 and
+       holding ``fe_rst_n`` low for 1, 23 and 60 ``fe_clk`` cycles while every
+       slot samples, 0.5, 1 and 1.5 ms into the L1 search. The L1/L5 build
+       runs the L5 search on slot 0 and the L1 search on slot 1 at once, the
+       L1 build the L1 search on slot 0. The band ports send random samples,
+       and the restarted count lets the next round start the same searches.
+       The model command ``topbreak`` writes the scripts and checks the
+       records.
+     - Each slot sampling before the reset, then idle with last status
+       TIME_BREAK (5); one record per slot and round, numbered in ring order,
+       with status 5, floor 0, no peaks and the seed head of the slot's
+       settings (every word but the saturations equal to the model);
+       ``LAST`` and ``FLOOR`` of each slot; ``RESULT_NEXT``; SEARCH_ERROR and
+       TIME_BREAK raised.
 
 ``model_selftest`` runs the model's own self-test (both NCO engines against
 each other and against every lane case, and the loop's tables and example

@@ -677,6 +677,16 @@ module tb_top;
     if (status != 0) fail($sformatf("model command failed (%0d): %s", status, arguments));
   endtask
 
+  // A command of one of the model's own modules (cpg_model.<module>)
+  task automatic run_model_in(input string module_name, input string arguments);
+    string command;
+    integer status;
+    command = {"PYTHONPATH=", root, "/dv/model python3 -m cpg_model.", module_name, " ", arguments};
+    $display("%t model: %s %s", $realtime, module_name, arguments);
+    status = $system(command);
+    if (status != 0) fail($sformatf("model command failed (%0d): %s %s", status, module_name, arguments));
+  endtask
+
   // Lines: W addr data, R addr data mask, Q addr data mask cycles (poll until
   // equal), M addr beat, P cycles, # comment
   task automatic run_script(input string path);
@@ -1055,7 +1065,7 @@ module tb_top;
 
   // An fe reset of 1 to 60 fe_clk cycles while slot 0 takes samples ends the
   // search with TIME_BREAK, in a record and in STATUS
-  task automatic test_search_fe_reset(input string search_case);
+  task automatic test_search_fe_reset_slot(input string search_case);
     integer      ring;
     logic [31:0] tail;
     logic [31:0] status;
@@ -1175,6 +1185,7 @@ module tb_top;
   `include "tb_top_acq_tests.svh"
   `include "tb_top_aiding_tests.svh"
   `include "tb_top_mit_tests.svh"
+  `include "tb_top_chan_tests.svh"
 
   // ---------------------------------------------------------------------
   // Dispatch
@@ -1200,7 +1211,7 @@ module tb_top;
         test_track(test_name);
       "wipe", "mismatch": test_assist(test_name);
       "search_l1", "search_l5": test_search(test_name.substr(7, 8));
-      "search_fe_reset_l1", "search_fe_reset_l5": test_search_fe_reset(test_name.substr(16, 17));
+      "search_fe_reset_slot_l1", "search_fe_reset_slot_l5": test_search_fe_reset_slot(test_name.substr(21, 22));
       "bias_pull": test_bias_pull();
       "handover": test_handover();
       "handover_late": test_handover_late();
@@ -1221,6 +1232,8 @@ module tb_top;
       "mit_fe_reset": test_mit_fe_reset();
       "mit_search": test_mit_search();
       "mit_regs": test_mit_regs();
+      "search_fe_reset": test_search_fe_reset();
+      "mbox_seq_wrap": test_mbox_seq_wrap();
       default: begin
         $display("RESULT: FAIL");
         $fatal(1, "unknown test %s", test_name);

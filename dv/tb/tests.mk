@@ -219,17 +219,17 @@ top_search_l5_l1l5_ARGS := +test=search_l5 +reset_sync_edges=2 +max_cycles=60000
 top_search_l5_l1l5_SEED := 53
 
 # An fe reset of 1 to 60 fe_clk cycles while slot 0 takes samples
-TESTS += top_search_fe_reset_l1
-top_search_fe_reset_l1_FILES := dv/tb/files_l1.f
-top_search_fe_reset_l1_TOP := tb_top
-top_search_fe_reset_l1_ARGS := +test=search_fe_reset_l1 +reset_sync_edges=2 +max_cycles=6000000
-top_search_fe_reset_l1_SEED := 162
+TESTS += top_search_fe_reset_slot_l1
+top_search_fe_reset_slot_l1_FILES := dv/tb/files_l1.f
+top_search_fe_reset_slot_l1_TOP := tb_top
+top_search_fe_reset_slot_l1_ARGS := +test=search_fe_reset_slot_l1 +reset_sync_edges=2 +max_cycles=6000000
+top_search_fe_reset_slot_l1_SEED := 166
 
-TESTS += top_search_fe_reset_l1l5
-top_search_fe_reset_l1l5_FILES := dv/tb/files_l1l5.f
-top_search_fe_reset_l1l5_TOP := tb_top
-top_search_fe_reset_l1l5_ARGS := +test=search_fe_reset_l5 +reset_sync_edges=2 +max_cycles=6000000
-top_search_fe_reset_l1l5_SEED := 163
+TESTS += top_search_fe_reset_slot_l1l5
+top_search_fe_reset_slot_l1l5_FILES := dv/tb/files_l1l5.f
+top_search_fe_reset_slot_l1l5_TOP := tb_top
+top_search_fe_reset_slot_l1l5_ARGS := +test=search_fe_reset_slot_l5 +reset_sync_edges=2 +max_cycles=6000000
+top_search_fe_reset_slot_l1l5_SEED := 167
 
 # A search, 20 ms with no channel running, then the handover. A 100-ms gap took
 # 9 and 11 minutes on a loaded machine.
@@ -748,3 +748,33 @@ top_run_reuse_l1_TOP := tb_top
 top_run_reuse_l1_ARGS := +test=run_reuse +reset_sync_edges=2 +max_cycles=6000000
 top_run_reuse_l1_SEED := 153
 top_run_reuse_l1_TIMEOUT := 1200
+
+# Searches ended by an fe reset of 1, 23 and 60 fe_clk cycles, one round each
+TESTS += top_search_fe_reset_l1
+top_search_fe_reset_l1_FILES := dv/tb/files_l1.f
+top_search_fe_reset_l1_TOP := tb_top
+top_search_fe_reset_l1_ARGS := +test=search_fe_reset +reset_sync_edges=2 +max_cycles=6000000
+top_search_fe_reset_l1_SEED := 165
+top_search_fe_reset_l1_TIMEOUT := 1800
+
+TESTS += top_search_fe_reset_l1l5
+top_search_fe_reset_l1l5_FILES := dv/tb/files_l1l5.f
+top_search_fe_reset_l1l5_TOP := tb_top
+top_search_fe_reset_l1l5_ARGS := +test=search_fe_reset +reset_sync_edges=2 +max_cycles=6000000
+top_search_fe_reset_l1l5_SEED := 162
+top_search_fe_reset_l1l5_TIMEOUT := 1800
+
+# 256 STARTs on channel 0, the last one tracked for 4 ms
+TESTS += top_mbox_seq_wrap_l1
+top_mbox_seq_wrap_l1_FILES := dv/tb/files_l1.f
+top_mbox_seq_wrap_l1_TOP := tb_top
+top_mbox_seq_wrap_l1_ARGS := +test=mbox_seq_wrap +reset_sync_edges=2 +max_cycles=5000000
+top_mbox_seq_wrap_l1_SEED := 163
+top_mbox_seq_wrap_l1_TIMEOUT := 1800
+
+TESTS += top_mbox_seq_wrap_l1l5
+top_mbox_seq_wrap_l1l5_FILES := dv/tb/files_l1l5.f
+top_mbox_seq_wrap_l1l5_TOP := tb_top
+top_mbox_seq_wrap_l1l5_ARGS := +test=mbox_seq_wrap +reset_sync_edges=2 +max_cycles=5000000
+top_mbox_seq_wrap_l1l5_SEED := 164
+top_mbox_seq_wrap_l1l5_TIMEOUT := 1800
