@@ -44,8 +44,10 @@ module cpg_chan #(
     output [           `CPG_MAX_LANES-1:0] mbox_rsp_valid,
     output [`CPG_MAX_LANES*`CPG_CMD_W-1:0] mbox_rsp_data,
 
-    input  [`CPG_MAX_CH-1:0] chan_running,
-    output [`CPG_MAX_CH-1:0] chan_enable,
+    input  [           `CPG_MAX_CH-1:0] chan_running,
+    input  [`CPG_MAX_CH*`CPG_RUN_W-1:0] chan_run,
+    input  [`CPG_MAX_CH*`CPG_SEQ_W-1:0] chan_cmd_seq,
+    output [           `CPG_MAX_CH-1:0] chan_enable,
 
     // loop commands and status
     output                    loop_cmd_valid,
@@ -267,6 +269,8 @@ module cpg_chan #(
   reg  [       `CPG_CHAN_COMMIT_W-1:0] commit_kind;
   wire [              `CPG_MODE_W-1:0] commit_mode;
   wire [               `CPG_AID_W-1:0] commit_aiding;
+  wire [               `CPG_RUN_W-1:0] commit_run_next;
+  wire [               `CPG_SEQ_W-1:0] commit_seq_next;
   wire                                 state_event;
   wire [                         31:0] losses;
   wire [                         31:0] breaks;
@@ -293,6 +297,10 @@ module cpg_chan #(
       .commit_kind     (commit_kind),
       .commit_mode     (commit_mode),
       .commit_aiding   (commit_aiding),
+      .commit_run_next (commit_run_next),
+      .commit_seq_next (commit_seq_next),
+      .lane_run        (chan_run[NUM_CH*`CPG_RUN_W-1:0]),
+      .lane_seq        (chan_cmd_seq[NUM_CH*`CPG_SEQ_W-1:0]),
       .state           (ch_state),
       .reason          (ch_reason),
       .run             (ch_run),
@@ -395,9 +403,8 @@ module cpg_chan #(
   };
   wire [CH_SPAN-1:0] running_by_ch = {{(CH_SPAN - `CPG_MAX_CH) {1'b0}}, chan_running};
 
-  // run and sequence of the engine's channel
+  // run and state of the engine's channel
   wire [`CPG_RUN_W-1:0] engine_run = run_by_ch[engine_ch_reg*`CPG_RUN_W+:`CPG_RUN_W];
-  wire [`CPG_SEQ_W-1:0] engine_seq = seq_by_ch[engine_ch_reg*`CPG_SEQ_W+:`CPG_SEQ_W];
   wire [`CPG_CH_STATE_W-1:0] engine_state =
       state_by_ch[engine_ch_reg*`CPG_CH_STATE_W+:`CPG_CH_STATE_W];
   wire engine_running = running_by_ch[engine_ch_reg];
@@ -572,8 +579,8 @@ module cpg_chan #(
   end
 
   wire [1:0] entry_kind = commit_start ? `CPG_CMD_START : `CPG_CMD_STOP;
-  wire [`CPG_RUN_W-1:0] entry_run = commit_start ? engine_run + 1'b1 : engine_run;
-  wire [`CPG_SEQ_W-1:0] entry_seq = engine_seq + 1'b1;
+  wire [`CPG_RUN_W-1:0] entry_run = commit_start ? commit_run_next : engine_run;
+  wire [`CPG_SEQ_W-1:0] entry_seq = commit_seq_next;
   wire [`CPG_CMD_W-1:0] entry = {entry_state, entry_block, entry_kind, entry_run, entry_seq};
 
   assign start_state[447:0]                = stage_words_reg[447:0];
@@ -1082,8 +1089,8 @@ module cpg_chan #(
 
   // verilator lint_off UNUSEDSIGNAL
   // The DMA read client is idle. The stream index bits outside the block
-  // number, the running flags of absent channels, the byte offset of a
-  // word-aligned address and the engine's cycle count are not needed.
+  // number, the running flags and lane numbers of absent channels, the byte
+  // offset of a word-aligned address and the engine's cycle count are not needed.
   wire unused_inputs = &{
     1'b0,
     ff_done_cycles,
@@ -1097,6 +1104,8 @@ module cpg_chan #(
     l1_stream_index,
     l5_stream_index,
     chan_running,
+    chan_run,
+    chan_cmd_seq,
     req_addr_reg[1:0]
   };
   // verilator lint_on UNUSEDSIGNAL

@@ -6,7 +6,9 @@
 // commits in a cycle without a status word, so each cycle has at most one
 // writer and at most one loop command. A time break overrides both. A channel
 // in HANDOVER ignores status words and leaves it only by a commit or a break.
-// A loss reported by an aided integration is not acted on.
+// A loss reported by an aided integration is not acted on. A new sequence number
+// skips the one the channel's lane last acted on, and a new run number skips 0
+// and the lane's run, so no entry is taken for an old one after a wrap.
 `include "cpg_defs.vh"
 `include "cpg_chan_defs.vh"
 
@@ -34,6 +36,12 @@ module cpg_chan_state #(
     input  [`CPG_CHAN_COMMIT_W-1:0] commit_kind,
     input  [       `CPG_MODE_W-1:0] commit_mode,
     input  [        `CPG_AID_W-1:0] commit_aiding,
+    output [        `CPG_RUN_W-1:0] commit_run_next,
+    output [        `CPG_SEQ_W-1:0] commit_seq_next,
+
+    // each channel's lane: last acted sequence number and run
+    input [NUM_CH*`CPG_RUN_W-1:0] lane_run,
+    input [NUM_CH*`CPG_SEQ_W-1:0] lane_seq,
 
     // per-channel view
     output [   NUM_CH*`CPG_CH_STATE_W-1:0] state,
@@ -61,6 +69,9 @@ module cpg_chan_state #(
   localparam [31:0] LAST_CH_WORD = NUM_CH - 1;
   localparam [`CPG_CH_W-1:0] LAST_CH = LAST_CH_WORD[`CPG_CH_W-1:0];
   localparam [INDEX_W-1:0] LAST_INDEX = LAST_CH_WORD[INDEX_W-1:0];
+  localparam [`CPG_SEQ_W-1:0] SEQ_TWO = 2;
+  localparam [`CPG_RUN_W-1:0] RUN_TWO = 2;
+  localparam [`CPG_RUN_W-1:0] RUN_THREE = 3;
 
   reg [`CPG_CH_STATE_W-1:0] state_reg[0:NUM_CH-1];
   reg [`CPG_CHAN_REASON_W-1:0] reason_reg[0:NUM_CH-1];
@@ -69,6 +80,8 @@ module cpg_chan_state #(
   reg [7:0] count_reg[0:NUM_CH-1];
   reg [NUM_CH-1:0] enable_reg;
   reg [NUM_CH-1:0] loss_pending_reg;
+  reg [`CPG_RUN_W-1:0] lane_run_reg[0:NUM_CH-1];
+  reg [`CPG_SEQ_W-1:0] lane_seq_reg[0:NUM_CH-1];
 
   reg status_valid_reg;
   reg [`CPG_CH_W-1:0] status_channel_reg;
@@ -112,6 +125,24 @@ module cpg_chan_state #(
       (commit_index <= LAST_INDEX) ? run_reg[commit_index] : {`CPG_RUN_W{1'b0}};
   wire [`CPG_SEQ_W-1:0] commit_seq =
       (commit_index <= LAST_INDEX) ? seq_reg[commit_index] : {`CPG_SEQ_W{1'b0}};
+  wire [`CPG_RUN_W-1:0] commit_lane_run =
+      (commit_index <= LAST_INDEX) ? lane_run_reg[commit_index] : {`CPG_RUN_W{1'b0}};
+  wire [`CPG_SEQ_W-1:0] commit_lane_seq =
+      (commit_index <= LAST_INDEX) ? lane_seq_reg[commit_index] : {`CPG_SEQ_W{1'b0}};
+
+  // next sequence number, by two where one would give the lane's own
+  wire [`CPG_SEQ_W-1:0] seq_step_one = commit_seq + 1'b1;
+  wire [`CPG_SEQ_W-1:0] seq_step_two = commit_seq + SEQ_TWO;
+  assign commit_seq_next = (seq_step_one == commit_lane_seq) ? seq_step_two : seq_step_one;
+
+  // next run number, never 0 and never the lane's run
+  wire [`CPG_RUN_W-1:0] run_step_one = commit_run + 1'b1;
+  wire [`CPG_RUN_W-1:0] run_step_two = commit_run + RUN_TWO;
+  wire [`CPG_RUN_W-1:0] run_step_three = commit_run + RUN_THREE;
+  wire run_one_free = (run_step_one != {`CPG_RUN_W{1'b0}}) && (run_step_one != commit_lane_run);
+  wire run_two_free = (run_step_two != {`CPG_RUN_W{1'b0}}) && (run_step_two != commit_lane_run);
+  assign commit_run_next = run_one_free ? run_step_one :
+      (run_two_free ? run_step_two : run_step_three);
 
   assign judge = status_valid_reg && (status_channel_reg <= LAST_CH) && !time_break;
   assign judge_state =
@@ -187,6 +218,22 @@ module cpg_chan_state #(
     end
   end
 
+  // The lane numbers are registered at the port for timing. A copy a cycle old can
+  // lag only by an entry just written, which the next number never reaches.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+        lane_run_reg[ch] <= {`CPG_RUN_W{1'b0}};
+        lane_seq_reg[ch] <= {`CPG_SEQ_W{1'b0}};
+      end
+    end else begin
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+        lane_run_reg[ch] <= lane_run[ch*`CPG_RUN_W+:`CPG_RUN_W];
+        lane_seq_reg[ch] <= lane_seq[ch*`CPG_SEQ_W+:`CPG_SEQ_W];
+      end
+    end
+  end
+
   // per-channel state
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -226,8 +273,8 @@ module cpg_chan_state #(
         `CPG_CHAN_COMMIT_START: begin
           state_reg[commit_index]        <= start_state;
           reason_reg[commit_index]       <= `CPG_CHAN_REASON_COMMAND;
-          run_reg[commit_index]          <= commit_run + 1'b1;
-          seq_reg[commit_index]          <= commit_seq + 1'b1;
+          run_reg[commit_index]          <= commit_run_next;
+          seq_reg[commit_index]          <= commit_seq_next;
           count_reg[commit_index]        <= 8'd0;
           enable_reg[commit_index]       <= 1'b1;
           loss_pending_reg[commit_index] <= 1'b0;
@@ -235,13 +282,13 @@ module cpg_chan_state #(
         `CPG_CHAN_COMMIT_STOP: begin
           state_reg[commit_index]        <= `CPG_CH_IDLE;
           reason_reg[commit_index]       <= `CPG_CHAN_REASON_COMMAND;
-          seq_reg[commit_index]          <= commit_seq + 1'b1;
+          seq_reg[commit_index]          <= commit_seq_next;
           count_reg[commit_index]        <= 8'd0;
           enable_reg[commit_index]       <= 1'b0;
           loss_pending_reg[commit_index] <= 1'b0;
         end
         `CPG_CHAN_COMMIT_LOSS: begin
-          seq_reg[commit_index]          <= commit_seq + 1'b1;
+          seq_reg[commit_index]          <= commit_seq_next;
           loss_pending_reg[commit_index] <= 1'b0;
         end
         `CPG_CHAN_COMMIT_HANDOVER: begin
@@ -306,7 +353,7 @@ module cpg_chan_state #(
         if (commit_kind == `CPG_CHAN_COMMIT_START) begin
           loop_cmd_valid_reg   <= 1'b1;
           loop_cmd_channel_reg <= commit_channel;
-          loop_cmd_run_reg     <= commit_run + 1'b1;
+          loop_cmd_run_reg     <= commit_run_next;
           loop_cmd_kind_reg    <= `CPG_CMD_START;
           loop_cmd_mode_reg    <= commit_mode;
           loop_cmd_aiding_reg  <= commit_aiding;

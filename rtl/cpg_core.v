@@ -286,6 +286,8 @@ module cpg_core #(
   wire [                       NL-1:0] lane_done_valid;
   wire [          NL*`CPG_BLOCK_W-1:0] lane_done_block;
   wire [                      NCH-1:0] chan_running;
+  wire [           NCH*`CPG_RUN_W-1:0] chan_run;
+  wire [           NCH*`CPG_SEQ_W-1:0] chan_cmd_seq;
 
   // loop and channel control
   wire                                 loop_cmd_valid;
@@ -650,7 +652,9 @@ module cpg_core #(
       .snap_data         (snap_data),
       .lane_done_valid   (lane_done_valid),
       .lane_done_block   (lane_done_block),
-      .chan_running      (chan_running)
+      .chan_running      (chan_running),
+      .chan_run          (chan_run),
+      .chan_cmd_seq      (chan_cmd_seq)
   );
 
   // tracking loops
@@ -736,6 +740,8 @@ module cpg_core #(
       .mbox_rsp_valid  (mbox_rsp_valid),
       .mbox_rsp_data   (mbox_rsp_data),
       .chan_running    (chan_running),
+      .chan_run        (chan_run),
+      .chan_cmd_seq    (chan_cmd_seq),
       .chan_enable     (chan_enable),
       .loop_cmd_valid  (loop_cmd_valid),
       .loop_cmd_channel(loop_cmd_channel),

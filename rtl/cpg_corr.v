@@ -93,7 +93,9 @@ module cpg_corr #(
     output [ `CPG_MAX_LANES*`CPG_SNAP_W-1:0] snap_data,
     output [             `CPG_MAX_LANES-1:0] lane_done_valid,
     output [`CPG_MAX_LANES*`CPG_BLOCK_W-1:0] lane_done_block,
-    output [                `CPG_MAX_CH-1:0] chan_running
+    output [                `CPG_MAX_CH-1:0] chan_running,
+    output [     `CPG_MAX_CH*`CPG_RUN_W-1:0] chan_run,
+    output [     `CPG_MAX_CH*`CPG_SEQ_W-1:0] chan_cmd_seq
 );
 
   localparam NUM_LANES = L5_EN ? 4 : 2;
@@ -423,6 +425,21 @@ module cpg_corr #(
       assign lane_done_valid[3:2] = 2'b00;
       assign lane_done_block[4*`CPG_BLOCK_W-1:2*`CPG_BLOCK_W] = {(2 * `CPG_BLOCK_W) {1'b0}};
       assign chan_running = {{(`CPG_MAX_CH - NUM_CH) {1'b0}}, ch_running};
+    end
+  endgenerate
+
+  // lane run and sequence numbers for channel control, zero past the build's channels
+  genvar number_ch;
+  generate
+    for (number_ch = 0; number_ch < `CPG_MAX_CH; number_ch = number_ch + 1) begin : g_lane_numbers
+      if (number_ch < NUM_CH) begin : g_built
+        assign chan_run[number_ch*`CPG_RUN_W+:`CPG_RUN_W] = ch_run[number_ch*`CPG_RUN_W+:`CPG_RUN_W];
+        assign chan_cmd_seq[number_ch*`CPG_SEQ_W+:`CPG_SEQ_W] =
+            ch_cmd_seq[number_ch*`CPG_SEQ_W+:`CPG_SEQ_W];
+      end else begin : g_absent
+        assign chan_run[number_ch*`CPG_RUN_W+:`CPG_RUN_W]     = {`CPG_RUN_W{1'b0}};
+        assign chan_cmd_seq[number_ch*`CPG_SEQ_W+:`CPG_SEQ_W] = {`CPG_SEQ_W{1'b0}};
+      end
     end
   endgenerate
 

@@ -17,8 +17,11 @@ module cpg_chan_chk #(
     input [`CPG_MAX_LANES-1:0] mbox_rsp_valid,
 
     input [`CPG_MAX_CH-1:0] chan_enable,
+    input [`CPG_MAX_CH*`CPG_RUN_W-1:0] chan_run,
+    input [`CPG_MAX_CH*`CPG_SEQ_W-1:0] chan_cmd_seq,
     input loop_cmd_valid,
     input [1:0] loop_cmd_kind,
+    input [`CPG_RUN_W-1:0] loop_cmd_run,
     input [`CPG_MODE_W-1:0] loop_cmd_mode,
     input [`CPG_CH_W-1:0] loop_cmd_channel,
     input [`CPG_AID_W-1:0] loop_cmd_aiding,
@@ -56,6 +59,10 @@ module cpg_chan_chk #(
     input commit_valid,
     input commit_ready,
     input entry_write,
+    input [`CPG_CH_W-1:0] entry_channel,
+    input [1:0] entry_kind,
+    input [`CPG_RUN_W-1:0] entry_run,
+    input [`CPG_SEQ_W-1:0] entry_seq,
     input time_break
 );
 
@@ -125,6 +132,33 @@ module cpg_chan_chk #(
   no_grant_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) entry_write |-> mbox_req_ready == 0)
   else $error("mailbox lookup granted in a write cycle");
+
+  // New numbers never match the lane's, so no entry is ignored and no old
+  // correction or dump is taken for the new run
+  wire [`CPG_SEQ_W-1:0] entry_lane_seq = chan_cmd_seq[entry_channel*`CPG_SEQ_W+:`CPG_SEQ_W];
+  wire [`CPG_RUN_W-1:0] entry_lane_run = chan_run[entry_channel*`CPG_RUN_W+:`CPG_RUN_W];
+  wire [`CPG_RUN_W-1:0] loop_lane_run = chan_run[loop_cmd_channel*`CPG_RUN_W+:`CPG_RUN_W];
+
+  entry_channel_range :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write |-> entry_channel < NUM_CH)
+  else $error("mailbox entry for channel %0d", entry_channel);
+
+  entry_seq_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_write && entry_channel < NUM_CH |-> entry_seq != entry_lane_seq)
+  else $error("channel %0d entry SEQ %0d is the lane's last acted", entry_channel, entry_seq);
+
+  start_run_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_write && entry_channel < NUM_CH && entry_kind == `CPG_CMD_START |->
+      entry_run != 0 && entry_run != entry_lane_run)
+  else $error("channel %0d START run %0d is 0 or the lane's", entry_channel, entry_run);
+
+  loop_start_run_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_cmd_valid && loop_cmd_kind == `CPG_CMD_START && loop_cmd_channel < NUM_CH |->
+      loop_cmd_run != 0 && loop_cmd_run != loop_lane_run)
+  else $error("loop START for channel %0d with run %0d", loop_cmd_channel, loop_cmd_run);
 
   // loop commands
   loop_kind_known :
@@ -313,8 +347,11 @@ bind cpg_chan cpg_chan_chk #(
     .mbox_req_channel(mbox_req_channel),
     .mbox_rsp_valid  (mbox_rsp_valid),
     .chan_enable     (chan_enable),
+    .chan_run        (chan_run),
+    .chan_cmd_seq    (chan_cmd_seq),
     .loop_cmd_valid  (loop_cmd_valid),
     .loop_cmd_kind   (loop_cmd_kind),
+    .loop_cmd_run    (loop_cmd_run),
     .loop_cmd_mode   (loop_cmd_mode),
     .loop_cmd_channel(loop_cmd_channel),
     .loop_cmd_aiding (loop_cmd_aiding),
@@ -345,6 +382,10 @@ bind cpg_chan cpg_chan_chk #(
     .commit_valid    (commit_valid),
     .commit_ready    (commit_ready),
     .entry_write     (entry_write),
+    .entry_channel   (engine_ch_reg),
+    .entry_kind      (entry_kind),
+    .entry_run       (entry_run),
+    .entry_seq       (entry_seq),
     .time_break      (break_reg)
 );
 
