@@ -538,8 +538,23 @@ one cycle, and the answer in the cycle of the pulse, or in the cycle after
    * - ``chan_aiding_reset``
      - Reset while a FLUSH waits, the ``AIDING`` register read as the first
        access after it, then a FLUSH taken again.
+   * - ``chan_seq_wrap``
+     - 255 accepted STARTs 1,000 blocks ahead written with no lookup between
+       them, then a START 3 blocks ahead, a lookup, and 256 STOPs. The
+       testbench's lanes keep the last acted sequence number and run, as a lane
+       does, and drive ``chan_cmd_seq`` and ``chan_run``.
+     - Every entry's SEQ and run as the reference gives them and never the
+       lane's SEQ, one sequence number passed over in each series, and the last
+       entry of each acted on by its lane.
+   * - ``chan_run_wrap``
+     - 255 STARTs on two channels, whose lane applies only the first START on
+       one and every START on the other, then a STOP and a START on each.
+     - The new runs 2 and 1 (never 0 nor the lane's run) in ``STATUS``, the
+       entry and the loop command.
 
-The bound checker asserts that an aiding change goes only to a running
+The bound checker asserts that no entry is written with the SEQ the lane last
+acted on, and that no START, in its entry or loop command, has run 0 or the
+lane's run. It also asserts that an aiding change goes only to a running
 channel and never with a loop command, that at most one flush is outstanding,
 that ``flush_done`` comes only while one is, and that the write of a FLUSH is
 answered after its ``flush_done`` unless the 64-cycle limit is near.

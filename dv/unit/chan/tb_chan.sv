@@ -76,6 +76,8 @@ module tb_chan #(
   wire [NL-1:0] mbox_rsp_valid;
   wire [NL*CMD_W-1:0] mbox_rsp_data;
   reg [`CPG_MAX_CH-1:0] chan_running;
+  logic [`CPG_MAX_CH*`CPG_RUN_W-1:0] chan_run;
+  logic [`CPG_MAX_CH*`CPG_SEQ_W-1:0] chan_cmd_seq;
   wire [`CPG_MAX_CH-1:0] chan_enable;
   wire loop_cmd_valid;
   wire [`CPG_CH_W-1:0] loop_cmd_channel;
@@ -142,6 +144,8 @@ module tb_chan #(
       .mbox_rsp_valid  (mbox_rsp_valid),
       .mbox_rsp_data   (mbox_rsp_data),
       .chan_running    (chan_running),
+      .chan_run        (chan_run),
+      .chan_cmd_seq    (chan_cmd_seq),
       .chan_enable     (chan_enable),
       .loop_cmd_valid  (loop_cmd_valid),
       .loop_cmd_channel(loop_cmd_channel),
@@ -336,6 +340,19 @@ module tb_chan #(
   bit ho_busy;
   logic [3:0] aid_stage[NUM_CH];
 
+  // lane model: last SEQ acted on and run of the last START applied
+  logic [7:0] lane_seq[NUM_CH];
+  logic [7:0] lane_run[NUM_CH];
+
+  always_comb begin
+    chan_run     = '0;
+    chan_cmd_seq = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      chan_run[ch*`CPG_RUN_W+:`CPG_RUN_W]     = lane_run[ch];
+      chan_cmd_seq[ch*`CPG_SEQ_W+:`CPG_SEQ_W] = lane_seq[ch];
+    end
+  end
+
   task automatic reset_reference();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       want_entry[ch]  = '0;
@@ -348,6 +365,8 @@ module tb_chan #(
       want_enable[ch] = 1'b0;
       want_count[ch]  = 8'd0;
       aid_stage[ch]   = 4'd0;
+      lane_seq[ch]    = 8'd0;
+      lane_run[ch]    = 8'd0;
     end
     fll_count    = 8'd4;
     pll_count    = 8'd4;
@@ -509,6 +528,18 @@ module tb_chan #(
     endcase
   endfunction
 
+  // A new entry's SEQ is one up, or two where one would give the lane's own
+  function automatic [7:0] next_seq(input integer ch);
+    next_seq = want_seq[ch] + 8'd1;
+    if (next_seq == lane_seq[ch]) next_seq = next_seq + 8'd1;
+  endfunction
+
+  // A new run is one up, passing over 0 and the lane's run
+  function automatic [7:0] next_run(input integer ch);
+    next_run = want_run[ch] + 8'd1;
+    while (next_run == 8'd0 || next_run == lane_run[ch]) next_run = next_run + 8'd1;
+  endfunction
+
   // Issue a command and check its outcome against the documented rules
   task automatic command(input integer ch, input [31:0] cmd, input [31:0] block, input [1:0] mode);
     logic [31:0] result;
@@ -566,9 +597,9 @@ module tb_chan #(
       want_count[ch] = 8'd0;
       refused = refused + 1;
     end else if (code == 0) begin
-      want_seq[ch] = want_seq[ch] + 1;
+      want_seq[ch] = next_seq(ch);
       if (kind == 3'd1) begin
-        want_run[ch]   = want_run[ch] + 1;
+        want_run[ch]   = next_run(ch);
         want_entry[ch] = compose_entry(staged_state(ch), used, 2'd1, want_run[ch], want_seq[ch]);
         loop_want.push_back({6'(ch), want_run[ch], 2'd1, mode, aid_stage[ch]});
         state_before = 32'(want_state[ch] != mode_state(mode));
@@ -626,9 +657,19 @@ module tb_chan #(
     lookups = lookups + 1;
   endtask
 
+  // The lane acts on a START or STOP entry whose SEQ differs from its own
+  function automatic void lane_act(input integer ch, input [CMD_W-1:0] entry);
+    if (ch < NUM_CH && entry[`CPG_CMD_SEQ] != lane_seq[ch] &&
+        (entry[`CPG_CMD_KIND] == `CPG_CMD_START || entry[`CPG_CMD_KIND] == `CPG_CMD_STOP)) begin
+      lane_seq[ch] = entry[`CPG_CMD_SEQ];
+      if (entry[`CPG_CMD_KIND] == `CPG_CMD_START) lane_run[ch] = entry[`CPG_CMD_RUN];
+    end
+  endfunction
+
   task automatic check_entry(input integer lane, input integer ch);
     logic [CMD_W-1:0] entry;
     lookup(lane, ch, entry);
+    lane_act(ch, entry);
     checks = checks + 1;
     if (entry !== want_entry[ch]) begin
       fail($sformatf(
@@ -656,6 +697,7 @@ module tb_chan #(
     while (lanes_run) begin
       ch = $urandom_range(0, NUM_CH - 1);
       lookup(lane, ch, entry);
+      lane_act(ch, entry);
       checks = checks + 1;
       if (entry !== want_entry[ch] && !(changing[ch] && entry === old_entry[ch])) begin
         fail($sformatf(
@@ -693,7 +735,7 @@ module tb_chan #(
         // the mailbox stop follows within a few cycles
         old_entry[ch]  = want_entry[ch];
         changing[ch]   = 1'b1;
-        want_seq[ch]   = want_seq[ch] + 1;
+        want_seq[ch]   = next_seq(ch);
         want_entry[ch] = compose_entry('0, band_block(ch) + 2, 2'd2, want_run[ch], want_seq[ch]);
       end else begin
         case (state)
@@ -1001,8 +1043,8 @@ module tb_chan #(
       `CHECK_EQ("engine answer block", answer_block, case_first);
       checks = checks + 1;
       if (answer_state !== expected[0]) fail("engine answer differs from the model's state");
-      want_seq[ch] = want_seq[ch] + 1;
-      want_run[ch] = want_run[ch] + 1;
+      want_seq[ch] = next_seq(ch);
+      want_run[ch] = next_run(ch);
       want_entry[ch] = compose_entry(answer_state, answer_block, 2'd1, want_run[ch], want_seq[ch]);
       checks = checks + 1;
       if (want_entry[ch][`CPG_CMD_STATE] !== expected[0])
@@ -1805,6 +1847,106 @@ module tb_chan #(
     check_all();
   endtask
 
+  // Check the channel's SEQ and run against the reference and the lane
+  task automatic check_numbers(input integer ch, input bit start);
+    logic [31:0] status;
+    read_reg(ch_addr(ch, STATUS), status);
+    `CHECK_EQ($sformatf("channel %0d seq", ch), status[23:16], want_seq[ch]);
+    `CHECK_EQ($sformatf("channel %0d run", ch), status[15:8], want_run[ch]);
+    checks = checks + 1;
+    if (status[23:16] == lane_seq[ch])
+      fail($sformatf("channel %0d seq %0d is the lane's", ch, status[23:16]));
+    if (start) begin
+      checks = checks + 1;
+      if (status[15:8] == 8'd0 || status[15:8] == lane_run[ch])
+        fail($sformatf(
+             "channel %0d run %0d is 0 or the lane's (%0d)", ch, status[15:8], lane_run[ch]));
+    end
+  endtask
+
+  // Look the channel up as its lane and act on the entry, which must be new to the lane
+  task automatic lane_takes(input integer ch);
+    logic [CMD_W-1:0] entry;
+    lookup(ch % NL, ch, entry);
+    checks = checks + 1;
+    if (entry !== want_entry[ch])
+      fail($sformatf(
+           "channel %0d entry seq %0d run %0d, want %0d %0d",
+           ch,
+           entry[`CPG_CMD_SEQ],
+           entry[`CPG_CMD_RUN],
+           want_entry[ch][`CPG_CMD_SEQ],
+           want_entry[ch][`CPG_CMD_RUN]
+           ));
+    checks = checks + 1;
+    if (entry[`CPG_CMD_SEQ] == lane_seq[ch])
+      fail($sformatf("channel %0d lane ignores seq %0d", ch, entry[`CPG_CMD_SEQ]));
+    lane_act(ch, entry);
+  endtask
+
+  // 255 STARTs written back to back with no lookup, then one more, and later
+  // 256 STOPs after the lane has acted: every SEQ passes over the lane's
+  task automatic test_seq_wrap();
+    integer ch;
+    integer skips;
+    ch = NUM_CH - 2;
+    set_block(1'b0, 32'd300);
+    if (L5_EN != 0) set_block(1'b1, 32'd600);
+    stage_random(ch);
+    skips = 0;
+    for (int n = 0; n < 256; n++) begin
+      if (want_seq[ch] + 8'd1 == lane_seq[ch]) skips = skips + 1;
+      command(ch, START, band_block(ch) + (n == 255 ? 32'd3 : 32'd1000), `CPG_MODE_FLL);
+      check_numbers(ch, 1'b1);
+    end
+    `CHECK_EQ("sequence numbers passed over while starting", skips, 1);
+    `CHECK_EQ("channel state", want_state[ch], `CPG_CH_PULL_IN);
+    lane_takes(ch);
+
+    skips = 0;
+    for (int n = 0; n < 256; n++) begin
+      if (want_seq[ch] + 8'd1 == lane_seq[ch]) skips = skips + 1;
+      command(ch, STOP, band_block(ch) + 32'd5, `CPG_MODE_OFF);
+      check_numbers(ch, 1'b0);
+    end
+    `CHECK_EQ("sequence numbers passed over while stopping", skips, 1);
+    lane_takes(ch);
+    check_all();
+  endtask
+
+  // 255 STARTs, then a STOP and a START. On one channel the lane applies only
+  // the first START, on another every START: the new run is neither 0 nor the lane's.
+  task automatic test_run_wrap();
+    integer first;
+    integer second;
+    first  = 2;
+    second = NUM_CH - 1;
+    set_block(1'b0, 32'd800);
+    if (L5_EN != 0) set_block(1'b1, 32'd900);
+    stage_random(first);
+    stage_random(second);
+    for (int n = 0; n < 255; n++) begin
+      command(first, START, band_block(first) + 32'd10, `CPG_MODE_PLL);
+      if (n == 0) lane_takes(first);
+      command(second, START, band_block(second) + 32'd10, `CPG_MODE_FLL_PLL);
+      lane_takes(second);
+    end
+    `CHECK_EQ("first channel's lane run", lane_run[first], 1);
+    `CHECK_EQ("second channel's lane run", lane_run[second], 255);
+    command(first, STOP, band_block(first) + 32'd10, `CPG_MODE_OFF);
+    command(second, STOP, band_block(second) + 32'd10, `CPG_MODE_OFF);
+    lane_takes(second);
+    command(first, START, band_block(first) + 32'd10, `CPG_MODE_PLL);
+    command(second, START, band_block(second) + 32'd10, `CPG_MODE_PLL);
+    `CHECK_EQ("first channel's new run", want_run[first], 2);
+    `CHECK_EQ("second channel's new run", want_run[second], 1);
+    check_numbers(first, 1'b1);
+    check_numbers(second, 1'b1);
+    lane_takes(first);
+    lane_takes(second);
+    check_all();
+  endtask
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -1871,6 +2013,8 @@ module tb_chan #(
       "aiding_handover": test_aiding_handover();
       "aiding_race": test_race(1'b1);
       "aiding_reset": test_aiding_reset();
+      "seq_wrap": test_seq_wrap();
+      "run_wrap": test_run_wrap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

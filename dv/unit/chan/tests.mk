@@ -214,3 +214,27 @@ chan_aiding_flush_verilator_TOP := tb_chan
 chan_aiding_flush_verilator_ARGS := +test=aiding_flush
 chan_aiding_flush_verilator_SEED := 34
 chan_aiding_flush_verilator_SIM := verilator
+
+TESTS += chan_seq_wrap
+chan_seq_wrap_FILES := dv/unit/chan/files.f
+chan_seq_wrap_TOP := tb_chan
+chan_seq_wrap_ARGS := +test=seq_wrap
+chan_seq_wrap_SEED := 35
+
+TESTS += chan_seq_wrap_l1l5
+chan_seq_wrap_l1l5_FILES := dv/unit/chan/files.f
+chan_seq_wrap_l1l5_TOP := tb_chan_l1l5
+chan_seq_wrap_l1l5_ARGS := +test=seq_wrap
+chan_seq_wrap_l1l5_SEED := 36
+
+TESTS += chan_run_wrap
+chan_run_wrap_FILES := dv/unit/chan/files.f
+chan_run_wrap_TOP := tb_chan
+chan_run_wrap_ARGS := +test=run_wrap
+chan_run_wrap_SEED := 37
+
+TESTS += chan_run_wrap_l1l5
+chan_run_wrap_l1l5_FILES := dv/unit/chan/files.f
+chan_run_wrap_l1l5_TOP := tb_chan_l1l5
+chan_run_wrap_l1l5_ARGS := +test=run_wrap
+chan_run_wrap_l1l5_SEED := 38
