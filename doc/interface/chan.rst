@@ -62,8 +62,8 @@ is readable in ``LAST_BLOCK``.
 
 An accepted START does the following in one cycle:
 
-* increments the channel's run number and mailbox sequence number (both 8 bits,
-  wrapping, kept across time breaks and reset only by ``rst_n``);
+* gives the channel a new run number and mailbox sequence number, as the
+  Mailbox section describes;
 * writes the mailbox entry (kind START, the block, the staged NCO state);
 * sends ``loop_cmd`` START with the new run number, the initial mode and the
   channel's staged aiding word on ``loop_cmd_aiding``;
@@ -72,9 +72,9 @@ An accepted START does the following in one cycle:
 
 A command that changes the channel's state raises CHAN_STATE.
 
-An accepted STOP increments the sequence number, writes a STOP entry (the run
-number unchanged, the state field zero), sends ``loop_cmd`` STOP, lowers
-``chan_enable`` and puts the channel in IDLE with reason COMMAND. A STOP to an
+An accepted STOP gives the channel a new sequence number, writes a STOP entry
+(the run number unchanged, the state field zero), sends ``loop_cmd`` STOP,
+lowers ``chan_enable`` and puts the channel in IDLE with reason COMMAND. A STOP to an
 idle channel is carried out in the same way.
 
 A START on a channel that is already running is a restart. The new entry
@@ -183,7 +183,8 @@ ignored.
 When the engine answers with ``ok = 1``, the unit commits in one cycle, as for
 a START:
 
-* increments the run number and mailbox sequence number;
+* gives the channel a new run number and mailbox sequence number, as for a
+  START;
 * writes the mailbox entry (kind START, block ``ff_done_block``, state
   ``ff_done_state`` unchanged);
 * sends ``loop_cmd`` START with the new run number, mode FLL and the value of
@@ -357,10 +358,10 @@ whole new one.
      - Content
    * - 7:0
      - SEQ
-     - sequence number, incremented by every entry written for the channel
+     - sequence number, new with every entry written for the channel
    * - 15:8
      - RUN
-     - run number of the channel's latest START
+     - run number of the channel's latest START, never 0
    * - 17:16
      - KIND
      - 0 none, 1 START, 2 STOP
@@ -371,6 +372,17 @@ whole new one.
      - STATE
      - ``CPG_NCO_STATE_W`` bits in the ``CPG_NCO_*`` layout (START), zero
        (STOP)
+
+The channel's sequence number goes up by one with every entry written, or by
+two where one would give the sequence number that the channel's lane last acted
+on (``chan_cmd_seq``). Its run number goes up by one with every START, including
+the START that commits a HANDOVER, and passes over 0 and the run of the lane's
+last applied START (``chan_run``), so it can go up by two or three. Both numbers
+are 8 bits wide, wrap, are kept across time breaks and are reset only by
+``rst_n``. For example, after ``rst_n`` the lane's sequence number is 0, so when
+255 STARTs are written with no lookup between them the 256th entry gets SEQ 1
+rather than 0, and a START that would wrap the run to 0 gets run 1, or 2 when
+the lane's last applied START had run 1.
 
 The STATE field is built from the staging words as follows (bit ranges within
 the state word, spare bits 589:568 zero).
@@ -424,8 +436,12 @@ the state word, spare bits 589:568 zero).
 A lane must look up the mailbox of each of its channels at every context load,
 including the loads it makes to see whether an idle channel starts. It acts on
 an entry only when SEQ differs from the last sequence number it acted on for
-the channel. A START entry replaces the channel's whole state at the first
-sample of BLOCK, as the NCO rules describe. A STOP entry ends the channel before
+the channel. Because no entry is written with that number, the latest entry is
+acted on however many entries were written since the lane's last lookup. A run
+is never 0, so the correction table's zero entry never matches a run, and a new
+run never equals the run whose dumps may still reach the loop. A START entry
+replaces the channel's whole state at the first sample of BLOCK, as the NCO
+rules describe. A STOP entry ends the channel before
 the first sample of BLOCK. Because an accepted START names a block at least two
 ahead of the band, and the entry is written within a few cycles of the check,
 no lane can have loaded that block when the entry appears. A command written
@@ -518,9 +534,9 @@ at 0 on every command and time break. Words for IDLE and LOST channels, and
 words for channels beyond the build's, are ignored.
 
 On LOST the unit sends ``loop_cmd`` STOP, lowers ``chan_enable`` and raises
-CHAN_STATE in the same cycle. It then writes a STOP mailbox entry at block
-``c + 2`` as soon as its command engine is free (within a few cycles, after a
-command in progress). A START or STOP to the channel before that write replaces it.
+CHAN_STATE in the same cycle. It then writes a STOP mailbox entry with a new
+sequence number at block ``c + 2`` as soon as its command engine is free
+(within a few cycles, after a command in progress). A START or STOP to the channel before that write replaces it.
 The channel stays in LOST until software sends STOP (to IDLE) or START.
 
 A time break (``time_break`` high in any cycle) puts every channel in IDLE with
@@ -723,6 +739,11 @@ Ports
    * - ``chan_running``
      - in
      - the lanes' own view, reported in ``STATUS`` and ``RUNNING_*`` only
+   * - ``chan_run``, ``chan_cmd_seq``
+     - in
+     - from cpg_corr, 8 bits per channel (channel n in bits 8n+7:8n): the run of
+       the lane's last applied START and the sequence number of the last entry
+       the lane acted on, registered here and used only to choose new numbers
    * - ``ho_*``, ``tcfg_*``
      - out/in
      - the handover engine's seed lookup in the result table and its target

@@ -93,7 +93,9 @@ Commands
 
 The lane reads the mailbox entry of each channel once per block. It keeps per
 channel the sequence number of the last command it applied, which is 0 after
-reset and survives a time break. An entry is applied when its ``seq`` differs
+reset and survives a time break. This number and the run of the last applied
+START go to cpg_chan (``chan_cmd_seq``, ``chan_run``), which never writes an
+entry with that sequence number. An entry is applied when its ``seq`` differs
 from that number, its kind is START or STOP, and its block b has come, meaning
 that b - k is zero or negative as a 32-bit signed number for the block k being
 prepared. Otherwise the entry is ignored and looked at again for the next block,
