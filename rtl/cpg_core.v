@@ -268,6 +268,7 @@ module cpg_core #(
   wire [                       NL-1:0] ctab_req_valid;
   wire [                       NL-1:0] ctab_req_ready;
   wire [             NL*`CPG_CH_W-1:0] ctab_req_channel;
+  wire [                       NL-1:0] ctab_req_parity;
   wire [                       NL-1:0] ctab_rsp_valid;
   wire [           NL*`CPG_CORR_W-1:0] ctab_rsp_data;
   wire [                       NL-1:0] mbox_req_valid;
@@ -635,6 +636,7 @@ module cpg_core #(
       .ctab_req_valid    (ctab_req_valid),
       .ctab_req_ready    (ctab_req_ready),
       .ctab_req_channel  (ctab_req_channel),
+      .ctab_req_parity   (ctab_req_parity),
       .ctab_rsp_valid    (ctab_rsp_valid),
       .ctab_rsp_data     (ctab_rsp_data),
       .mbox_req_valid    (mbox_req_valid),
@@ -674,6 +676,7 @@ module cpg_core #(
       .ctab_req_valid  (ctab_req_valid),
       .ctab_req_ready  (ctab_req_ready),
       .ctab_req_channel(ctab_req_channel),
+      .ctab_req_parity (ctab_req_parity),
       .ctab_rsp_valid  (ctab_rsp_valid),
       .ctab_rsp_data   (ctab_rsp_data),
       .loop_cmd_valid  (loop_cmd_valid),

@@ -75,6 +75,7 @@ module cpg_corr #(
     output [                      `CPG_MAX_LANES-1:0] ctab_req_valid,
     input  [                      `CPG_MAX_LANES-1:0] ctab_req_ready,
     output [            `CPG_MAX_LANES*`CPG_CH_W-1:0] ctab_req_channel,
+    output [                      `CPG_MAX_LANES-1:0] ctab_req_parity,
     input  [                      `CPG_MAX_LANES-1:0] ctab_rsp_valid,
     input  [          `CPG_MAX_LANES*`CPG_CORR_W-1:0] ctab_rsp_data,
     output [                      `CPG_MAX_LANES-1:0] mbox_req_valid,
@@ -221,6 +222,7 @@ module cpg_corr #(
           .ctab_req_valid     (ctab_req_valid[lane]),
           .ctab_req_ready     (ctab_req_ready[lane]),
           .ctab_req_channel   (ctab_req_channel[lane*`CPG_CH_W+:`CPG_CH_W]),
+          .ctab_req_parity    (ctab_req_parity[lane]),
           .ctab_rsp_valid     (ctab_rsp_valid[lane]),
           .ctab_rsp_data      (ctab_rsp_data[lane*`CPG_CORR_W+:`CPG_CORR_W]),
           .seg_req_valid      (seg_req_valid[lane]),
@@ -355,6 +357,7 @@ module cpg_corr #(
             .ctab_req_valid     (ctab_req_valid[lane]),
             .ctab_req_ready     (ctab_req_ready[lane]),
             .ctab_req_channel   (ctab_req_channel[lane*`CPG_CH_W+:`CPG_CH_W]),
+            .ctab_req_parity    (ctab_req_parity[lane]),
             .ctab_rsp_valid     (ctab_rsp_valid[lane]),
             .ctab_rsp_data      (ctab_rsp_data[lane*`CPG_CORR_W+:`CPG_CORR_W]),
             .seg_req_valid      (seg_req_valid[lane]),
@@ -414,6 +417,7 @@ module cpg_corr #(
           {(2 * `CPG_CODE_WORD_ADDR_W) {1'b0}};
       assign ctab_req_valid[3:2] = 2'b00;
       assign ctab_req_channel[4*`CPG_CH_W-1:2*`CPG_CH_W] = {(2 * `CPG_CH_W) {1'b0}};
+      assign ctab_req_parity[3:2] = 2'b00;
       assign mbox_req_valid[3:2] = 2'b00;
       assign mbox_req_channel[4*`CPG_CH_W-1:2*`CPG_CH_W] = {(2 * `CPG_CH_W) {1'b0}};
       assign dump_valid[3:2] = 2'b00;

@@ -33,6 +33,7 @@ module cpg_corr_prep #(
     output                     ctab_req_valid,
     input                      ctab_req_ready,
     output [    `CPG_CH_W-1:0] ctab_req_channel,
+    output                     ctab_req_parity,
     input                      ctab_rsp_valid,
     input  [  `CPG_CORR_W-1:0] ctab_rsp_data,
     output                     seg_req_valid,
@@ -281,8 +282,15 @@ module cpg_corr_prep #(
   wire keep_running = running_pad[channel_reg] && !(cmd_new && cmd_kind_in_reg == `CPG_CMD_STOP);
 
   wire corr_on_time = corr_reg[`CPG_CORR_BLOCK] == block_reg[`CPG_BLOCK_W-1:0];
-  wire corr_seen = ctxa_rdata[`CPG_CTXA_CORR_SEEN];
-  wire [`CPG_SEQ_W-1:0] corr_last_seq = ctxa_rdata[`CPG_CTXA_CORR_SEQ];
+  // The table has an entry per parity of the due block, and the context keeps
+  // the last SEQ applied from each, so we use the pair of the block's parity.
+  wire corr_odd = block_reg[0];
+  wire seen_even = ctxa_rdata[`CPG_CTXA_CORR_SEEN0];
+  wire seen_odd = ctxa_rdata[`CPG_CTXA_CORR_SEEN1];
+  wire [`CPG_SEQ_W-1:0] last_seq_even = ctxa_rdata[`CPG_CTXA_CORR_SEQ0];
+  wire [`CPG_SEQ_W-1:0] last_seq_odd = ctxa_rdata[`CPG_CTXA_CORR_SEQ1];
+  wire corr_seen = corr_odd ? seen_odd : seen_even;
+  wire [`CPG_SEQ_W-1:0] corr_last_seq = corr_odd ? last_seq_odd : last_seq_even;
   wire                     corr_apply = !start_reg &&
       (corr_reg[`CPG_CORR_RUN] == run_now) &&
       (!corr_seen || corr_reg[`CPG_CORR_SEQ] != corr_last_seq) &&
@@ -918,9 +926,23 @@ module cpg_corr_prep #(
   wire [`CPG_CODE_CORR_W-1:0] gseg_end = switch_reg ? seg_g : base_gseg;
   wire [`CPG_SEQ_W-1:0] seq_end = apply_corr_reg ? corr_reg[`CPG_CORR_SEQ] : corr_last_seq;
   wire seen_end = !start_reg && (apply_corr_reg || corr_seen);
+  wire seen_even_end = corr_odd ? !start_reg && seen_even : seen_end;
+  wire seen_odd_end = corr_odd ? seen_end : !start_reg && seen_odd;
+  wire [`CPG_SEQ_W-1:0] seq_even_end = corr_odd ? last_seq_even : seq_end;
+  wire [`CPG_SEQ_W-1:0] seq_odd_end = corr_odd ? seq_end : last_seq_odd;
 
   assign ctxa_wdata = {
-    seen_end, seq_end, gdll1_reg, gseg_end, j_end, ro1_reg, rp_end, fo_end_reg, fp_end_reg
+    seen_odd_end,
+    seq_odd_end,
+    seen_even_end,
+    seq_even_end,
+    gdll1_reg,
+    gseg_end,
+    j_end,
+    ro1_reg,
+    rp_end,
+    fo_end_reg,
+    fp_end_reg
   };
 
   // running context of a start
@@ -961,6 +983,7 @@ module cpg_corr_prep #(
   assign mbox_req_channel      = global_channel;
   assign ctab_req_valid        = ctab_req_reg;
   assign ctab_req_channel      = global_channel;
+  assign ctab_req_parity       = block_reg[0];
   assign seg_req_valid         = seg_req_reg;
   assign seg_req_target        = global_channel;
   assign seg_pop_valid         = seg_pop_reg;

@@ -34,6 +34,7 @@ module cpg_loop #(
     input  [            `CPG_MAX_LANES-1:0] ctab_req_valid,
     output [            `CPG_MAX_LANES-1:0] ctab_req_ready,
     input  [  `CPG_MAX_LANES*`CPG_CH_W-1:0] ctab_req_channel,
+    input  [            `CPG_MAX_LANES-1:0] ctab_req_parity,
     output [            `CPG_MAX_LANES-1:0] ctab_rsp_valid,
     output [`CPG_MAX_LANES*`CPG_CORR_W-1:0] ctab_rsp_data,
 
@@ -521,9 +522,12 @@ module cpg_loop #(
       .write_valid     (corr_valid),
       .write_channel   (corr_channel),
       .write_data      (corr_data),
+      .clear_valid     (start_valid),
+      .clear_channel   (loop_cmd_channel),
       .ctab_req_valid  (ctab_req_valid),
       .ctab_req_ready  (ctab_req_ready),
       .ctab_req_channel(ctab_req_channel),
+      .ctab_req_parity (ctab_req_parity),
       .ctab_rsp_valid  (ctab_rsp_valid),
       .ctab_rsp_data   (ctab_rsp_data)
   );

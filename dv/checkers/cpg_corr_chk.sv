@@ -535,24 +535,38 @@ module cpg_corr_prep_chk #(
     input                            mac_go,
     input                            corr_apply,
     input                            ctxa_write,
-    input                            seen_end,
-    input [          `CPG_SEQ_W-1:0] seq_end,
+    input                            ctab_req_valid,
+    input                            ctab_req_parity,
+    input                            seen_even_end,
+    input                            seen_odd_end,
+    input [          `CPG_SEQ_W-1:0] seq_even_end,
+    input [          `CPG_SEQ_W-1:0] seq_odd_end,
     input [              NUM_CH-1:0] running,
     input [   NUM_CH*`CPG_RUN_W-1:0] run
 );
 
-  // The stored SEEN and SEQ of each channel as the rules leave them. A channel is
-  // followed from the context write of its START, because the RAM holds nothing before.
+  // The stored SEEN and SEQ of each channel and parity as the rules leave them. A
+  // channel is followed from the context write of its START, because the RAM holds
+  // nothing before.
   bit model_valid[NUM_CH];
-  bit model_seen[NUM_CH];
-  logic [`CPG_SEQ_W-1:0] model_seq[NUM_CH];
+  bit model_seen[NUM_CH][2];
+  logic [`CPG_SEQ_W-1:0] model_seq[NUM_CH][2];
   bit expect_reg;
 
+  wire parity = block_reg[0];
   wire [`CPG_BLOCK_W-1:0] lead = corr_reg[`CPG_CORR_BLOCK] - block_reg[`CPG_BLOCK_W-1:0];
   wire due = lead[`CPG_BLOCK_W-1] || lead == '0;
   wire followed = channel_reg < NUM_CH && model_valid[channel_reg];
   wire expect_apply = !start_reg && corr_reg[`CPG_CORR_RUN] == run_now && due &&
-      (!model_seen[channel_reg] || corr_reg[`CPG_CORR_SEQ] != model_seq[channel_reg]);
+      (!model_seen[channel_reg][parity] ||
+       corr_reg[`CPG_CORR_SEQ] != model_seq[channel_reg][parity]);
+  logic seen_end[2];
+  logic [`CPG_SEQ_W-1:0] seq_end[2];
+
+  assign seen_end[0] = seen_even_end;
+  assign seen_end[1] = seen_odd_end;
+  assign seq_end[0]  = seq_even_end;
+  assign seq_end[1]  = seq_odd_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -561,11 +575,19 @@ module cpg_corr_prep_chk #(
       if (mac_go) expect_reg <= expect_apply;
       if (ctxa_write && channel_reg < NUM_CH) begin
         model_valid[channel_reg] <= model_valid[channel_reg] || start_reg;
-        model_seen[channel_reg]  <= !start_reg && (expect_reg || model_seen[channel_reg]);
-        if (!start_reg && expect_reg) model_seq[channel_reg] <= corr_reg[`CPG_CORR_SEQ];
+        model_seen[channel_reg][parity] <= !start_reg &&
+            (expect_reg || model_seen[channel_reg][parity]);
+        model_seen[channel_reg][!parity] <= !start_reg && model_seen[channel_reg][!parity];
+        if (!start_reg && expect_reg) model_seq[channel_reg][parity] <= corr_reg[`CPG_CORR_SEQ];
       end
     end
   end
+
+  ctab_parity_of_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctab_req_valid |-> ctab_req_parity == parity)
+  else $error("channel %0d looked up parity %0d for block %0d", channel_reg, ctab_req_parity,
+              block_reg);
 
   corr_only_own_run :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -575,6 +597,12 @@ module cpg_corr_prep_chk #(
 
   corr_only_due :
   assert property (@(posedge clk) disable iff (!rst_n) mac_go && corr_apply |-> due)
+  else $error("channel %0d took a correction due at block %0d in block %0d", channel_reg,
+              corr_reg[`CPG_CORR_BLOCK], block_reg[`CPG_BLOCK_W-1:0]);
+
+  corr_own_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_go && corr_apply |-> corr_reg[`CPG_CORR_BLOCK_LSB] == parity)
   else $error("channel %0d took a correction due at block %0d in block %0d", channel_reg,
               corr_reg[`CPG_CORR_BLOCK], block_reg[`CPG_BLOCK_W-1:0]);
 
@@ -592,71 +620,78 @@ module cpg_corr_prep_chk #(
   corr_written_back :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctxa_write && !start_reg && followed |->
-      seen_end == (expect_reg || model_seen[channel_reg]) &&
-      (!seen_end || seq_end == (expect_reg ? corr_reg[`CPG_CORR_SEQ] : model_seq[channel_reg])))
-  else $error("channel %0d stored correction state %0d/%0d is wrong", channel_reg, seen_end,
-              seq_end);
+      seen_end[parity] == (expect_reg || model_seen[channel_reg][parity]) &&
+      (!seen_end[parity] || seq_end[parity] ==
+       (expect_reg ? corr_reg[`CPG_CORR_SEQ] : model_seq[channel_reg][parity])) &&
+      seen_end[!parity] == model_seen[channel_reg][!parity] &&
+      (!seen_end[!parity] || seq_end[!parity] == model_seq[channel_reg][!parity]))
+  else $error("channel %0d stored correction state %0d/%0d %0d/%0d is wrong", channel_reg,
+              seen_even_end, seq_even_end, seen_odd_end, seq_odd_end);
 
   corr_start_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) ctxa_write && start_reg |-> !seen_end)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctxa_write && start_reg |-> !seen_even_end && !seen_odd_end)
   else $error("channel %0d START kept the correction state of the last run", channel_reg);
 
   // Bounded response. Once a lookup has answered a correction of the channel's run
-  // that is due and not applied, at most one block may end before it is applied, and
-  // that block is the channel's START block. The table is outside the unit, so we
-  // count from the answer, which restarts the count when it changes.
+  // that is due and not applied, at most one block of its parity may end before it is
+  // applied, and that block is the channel's START block. The table is outside the
+  // unit, so we count from the answer, which restarts the count when it changes.
   localparam [CH_AW-1:0] LAST_CH = NUM_CH - 1;
   localparam ENTRY_W = 48;
   wire block_end = plan_valid && plan_take && !halt && channel_reg == LAST_CH;
 
-  genvar c;
+  genvar c, p;
   generate
     for (c = 0; c < NUM_CH; c = c + 1) begin : g_due
-      logic [ENTRY_W-1:0] entry;
-      bit entry_valid;
-      bit lane_seen;
-      logic [`CPG_SEQ_W-1:0] lane_seq;
-      logic [1:0] late_blocks;
+      for (p = 0; p < 2; p = p + 1) begin : g_parity
+        logic [ENTRY_W-1:0] entry;
+        bit entry_valid;
+        bit lane_seen;
+        logic [`CPG_SEQ_W-1:0] lane_seq;
+        logic [1:0] late_blocks;
 
-      wire here = channel_reg == c;
-      wire [`CPG_BLOCK_W-1:0] entry_lead = entry[`CPG_CORR_BLOCK] - block_reg[`CPG_BLOCK_W-1:0];
-      wire entry_due = entry_lead[`CPG_BLOCK_W-1] || entry_lead == '0;
-      wire own_run = running[c] && run[c*`CPG_RUN_W+:`CPG_RUN_W] == entry[`CPG_CORR_RUN];
-      wire waiting = entry_valid && own_run && entry_due &&
-          !(lane_seen && lane_seq == entry[`CPG_CORR_SEQ]);
+        wire here = channel_reg == c && parity == p;
+        wire [`CPG_BLOCK_W-1:0] entry_lead = entry[`CPG_CORR_BLOCK] -
+            block_reg[`CPG_BLOCK_W-1:0];
+        wire entry_due = entry_lead[`CPG_BLOCK_W-1] || entry_lead == '0;
+        wire own_run = running[c] && run[c*`CPG_RUN_W+:`CPG_RUN_W] == entry[`CPG_CORR_RUN];
+        wire waiting = entry_valid && own_run && entry_due &&
+            !(lane_seen && lane_seq == entry[`CPG_CORR_SEQ]);
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          entry_valid <= 1'b0;
-          late_blocks <= 2'd0;
-        end else begin
-          if (ctxa_write && here) begin
-            lane_seen <= seen_end;
-            lane_seq  <= seq_end;
-          end
-          if (mac_go && here && start_reg) begin
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            entry_valid <= 1'b0;
             late_blocks <= 2'd0;
-          end else if (mac_go && here && (!entry_valid || corr_reg[ENTRY_W-1:0] != entry)) begin
-            entry       <= corr_reg[ENTRY_W-1:0];
-            entry_valid <= 1'b1;
-            late_blocks <= 2'd0;
-          end else if (block_end) begin
-            late_blocks <= !waiting ? 2'd0 : (late_blocks == 2'd3) ? 2'd3 : late_blocks + 1'b1;
+          end else begin
+            if (ctxa_write && channel_reg == c) begin
+              lane_seen <= seen_end[p];
+              lane_seq  <= seq_end[p];
+            end
+            if (mac_go && here && start_reg) begin
+              late_blocks <= 2'd0;
+            end else if (mac_go && here && (!entry_valid || corr_reg[ENTRY_W-1:0] != entry)) begin
+              entry       <= corr_reg[ENTRY_W-1:0];
+              entry_valid <= 1'b1;
+              late_blocks <= 2'd0;
+            end else if (block_end && block_reg[0] == p) begin
+              late_blocks <= !waiting ? 2'd0 : (late_blocks == 2'd3) ? 2'd3 : late_blocks + 1'b1;
+            end
           end
         end
-      end
 
-      corr_due_applied :
-      assert property (@(posedge clk) disable iff (!rst_n) late_blocks <= 2'd1)
-      else
-        $error(
-            "channel %0d correction seq %0d run %0d due at block %0d not applied by block %0d",
-            c,
-            entry[`CPG_CORR_SEQ],
-            entry[`CPG_CORR_RUN],
-            entry[`CPG_CORR_BLOCK],
-            block_reg[`CPG_BLOCK_W-1:0]
-        );
+        corr_due_applied :
+        assert property (@(posedge clk) disable iff (!rst_n) late_blocks <= 2'd1)
+        else
+          $error(
+              "channel %0d correction seq %0d run %0d due at block %0d not applied by block %0d",
+              c,
+              entry[`CPG_CORR_SEQ],
+              entry[`CPG_CORR_RUN],
+              entry[`CPG_CORR_BLOCK],
+              block_reg[`CPG_BLOCK_W-1:0]
+          );
+      end
     end
   endgenerate
 

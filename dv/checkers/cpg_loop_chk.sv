@@ -317,8 +317,9 @@ bind cpg_loop cpg_loop_chk #(
     .wr_done_valid (wr_done_valid)
 );
 
-// Correction table contents: a lookup answers with the entry last written to
-// its channel before the grant (the table reads before it writes), or zero
+// Correction table contents: a lookup answers with the entry last written to its
+// channel and parity before the grant (the table reads before it writes), or
+// zero when none was written since reset or the channel's START
 module cpg_loop_ctab_chk #(
     parameter NUM_CH = 24
 ) (
@@ -327,8 +328,11 @@ module cpg_loop_ctab_chk #(
     input                                  write_valid,
     input [                 `CPG_CH_W-1:0] write_channel,
     input [               `CPG_CORR_W-1:0] write_data,
+    input                                  clear_valid,
+    input [                 `CPG_CH_W-1:0] clear_channel,
     input [            `CPG_MAX_LANES-1:0] ctab_req_ready,
     input [  `CPG_MAX_LANES*`CPG_CH_W-1:0] ctab_req_channel,
+    input [            `CPG_MAX_LANES-1:0] ctab_req_parity,
     input [            `CPG_MAX_LANES-1:0] ctab_rsp_valid,
     input [`CPG_MAX_LANES*`CPG_CORR_W-1:0] ctab_rsp_data
 );
@@ -337,26 +341,37 @@ module cpg_loop_ctab_chk #(
   localparam CW = `CPG_CH_W;
   localparam DW = `CPG_CORR_W;
 
-  logic [DW-1:0] entry       [NUM_CH];
-  logic          written     [NUM_CH];
+  logic [DW-1:0] entry       [NUM_CH][2];
+  logic          written     [NUM_CH][2];
   logic [DW-1:0] expected    [    NL];
   logic [DW-1:0] expected_out[    NL];
   logic [CW-1:0] channel;
+  logic          parity;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int c = 0; c < NUM_CH; c++) written[c] <= 1'b0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        written[c][0] <= 1'b0;
+        written[c][1] <= 1'b0;
+      end
     end else begin
       for (int lane = 0; lane < NL; lane++) begin
         if (ctab_req_ready[lane]) begin
           channel = ctab_req_channel[lane*CW+:CW];
-          expected[lane] <= (channel < NUM_CH && written[int'(channel)]) ? entry[int'(channel)] : '0;
+          parity  = ctab_req_parity[lane];
+          expected[lane] <= (channel < NUM_CH && written[int'(channel)][parity]) ?
+              entry[int'(channel)][parity] : '0;
         end
         expected_out[lane] <= expected[lane];
       end
       if (write_valid && write_channel < NUM_CH) begin
-        entry[int'(write_channel)]   <= write_data;
-        written[int'(write_channel)] <= 1'b1;
+        parity = write_data[`CPG_CORR_BLOCK_LSB];
+        entry[int'(write_channel)][parity]   <= write_data;
+        written[int'(write_channel)][parity] <= 1'b1;
+      end
+      if (clear_valid && clear_channel < NUM_CH) begin
+        written[int'(clear_channel)][0] <= 1'b0;
+        written[int'(clear_channel)][1] <= 1'b0;
       end
     end
   end
@@ -369,7 +384,7 @@ module cpg_loop_ctab_chk #(
     answer_is_last_write :
     assert property (@(posedge clk) disable iff (!rst_n)
         ctab_rsp_valid[lane] |-> ctab_rsp_data[lane*DW+:DW] == expected_out[lane])
-    else $error("lane %0d: correction is not the one last written to its channel", lane);
+    else $error("lane %0d: correction is not the one last written to its channel and parity", lane);
   end
 
 endmodule
@@ -382,8 +397,11 @@ bind cpg_loop_ctab cpg_loop_ctab_chk #(
     .write_valid     (write_valid),
     .write_channel   (write_channel),
     .write_data      (write_data),
+    .clear_valid     (clear_valid),
+    .clear_channel   (clear_channel),
     .ctab_req_ready  (ctab_req_ready),
     .ctab_req_channel(ctab_req_channel),
+    .ctab_req_parity (ctab_req_parity),
     .ctab_rsp_valid  (ctab_rsp_valid),
     .ctab_rsp_data   (ctab_rsp_data)
 );

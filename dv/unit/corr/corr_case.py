@@ -115,8 +115,8 @@ class Channel:
         self.running = False
         self.run = 0
         self.cmd_seq = 0
-        self.corr_seq = 0
-        self.corr_seen = False
+        # last SEQ applied from each parity of the due block, None when none in this run
+        self.corr_seq = [None, None]
         self.start_late = False
         # per-sample streams of the current life, indexed by sample
         self.replica = {}
@@ -307,7 +307,7 @@ class Lane:
                 chan.run = cmd["run"]
                 chan.start_late = (k != cmd["block"])
                 chan.load_state(cmd["state"])
-                chan.corr_seen = False
+                chan.corr_seq = [None, None]
                 chan.start_sample = BLOCK * k
                 chan.stop_sample = None
                 chan.next_point = BLOCK * k
@@ -329,15 +329,16 @@ class Lane:
         marks = 0
         if not started:
             chan.Rp = signed(chan.Rp + chan.J, 64)
-            corr = self.visible(case.ctab.get(ch, []), k)
+            parity = k & 1
+            entries = [(vis, c) for vis, c in case.ctab.get(ch, []) if c["block"] & 1 == parity]
+            corr = self.visible(entries, k)
             if (corr is not None and corr["run"] == chan.run and
-                    (not chan.corr_seen or corr["seq"] != chan.corr_seq) and
+                    corr["seq"] != chan.corr_seq[parity] and
                     signed(corr["block"] - k, 32) <= 0):
                 chan.Fo = signed(chan.Fo + corr["dF"], 64)
                 chan.Ro = signed(chan.Ro + corr["dR"], 64)
                 chan.Gdll = signed(chan.Gdll + corr["dG"], 32)
-                chan.corr_seq = corr["seq"]
-                chan.corr_seen = True
+                chan.corr_seq[parity] = corr["seq"]
                 if k != corr["block"]:
                     marks |= 1 << DF_LATE_CORR
                     case.count_late_corr += 1
@@ -538,6 +539,7 @@ class Case:
     def write(self, path):
         out = []
         w = out.append
+        w("# written by dv/unit/corr/corr_case.py")
         w("case %s" % self.name)
         w("band %d" % self.band)
         w("first_block %d" % self.first_block)

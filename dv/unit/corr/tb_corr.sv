@@ -66,6 +66,7 @@ module tb_corr;
   wire [                      NL-1:0] ctab_req_valid;
   reg  [                      NL-1:0] ctab_req_ready = '0;
   wire [            NL*`CPG_CH_W-1:0] ctab_req_channel;
+  wire [                      NL-1:0] ctab_req_parity;
   reg  [                      NL-1:0] ctab_rsp_valid = '0;
   reg  [          NL*`CPG_CORR_W-1:0] ctab_rsp_data = '0;
   wire [                      NL-1:0] mbox_req_valid;
@@ -135,6 +136,7 @@ module tb_corr;
       .ctab_req_valid    (ctab_req_valid),
       .ctab_req_ready    (ctab_req_ready),
       .ctab_req_channel  (ctab_req_channel),
+      .ctab_req_parity   (ctab_req_parity),
       .ctab_rsp_valid    (ctab_rsp_valid),
       .ctab_rsp_data     (ctab_rsp_data),
       .mbox_req_valid    (mbox_req_valid),
@@ -192,8 +194,8 @@ module tb_corr;
   logic        [`CPG_CODE_WORD_W-1:0] code_mem          [int];
   mbox_entry_t                        mbox_q            [NCH] [$];
   ctab_entry_t                        ctab_q            [NCH] [$];
-  logic        [     `CPG_CORR_W-1:0] ctab_live         [NCH];
-  bit                                 ctab_live_valid   [NCH];
+  logic        [     `CPG_CORR_W-1:0] ctab_live         [NCH] [2];
+  bit                                 ctab_live_valid   [NCH] [2];
   logic        [     `CPG_CORR_W-1:0] trigger_q         [NCH] [$];
   seg_entry_t                         seg_q             [NCH] [$];
   longint                             epoch_idx_q       [  $];
@@ -249,7 +251,7 @@ module tb_corr;
       seg_q[ch].delete();
       exp_dump[ch].delete();
       exp_snap[ch].delete();
-      ctab_live_valid[ch] = 1'b0;
+      ctab_live_valid[ch] = '{1'b0, 1'b0};
       mbox_count[ch]      = 0;
       got_dumps[ch]       = 0;
       got_snaps[ch]       = 0;
@@ -470,14 +472,31 @@ module tb_corr;
     end
     for (int n = 0; n < ncorr; n++) begin
       ctab_entry_t e;
-      longint due;
       e.vis  = int'(corr_visible[n]);
       e.word = corrections[n];
       ctab_q[ch].push_back(e);
-      // late when first seen after its block, or due at the START block
+    end
+    // An entry is looked up at the blocks of its due block's parity, from the one
+    // after the START on, and is late when the first of them that sees it is past
+    // its block. A later entry of the same parity seen by then replaces it.
+    for (int n = 0; n < ncorr; n++) begin
+      longint due;
+      longint applied;
+      bit replaced;
       due = longint'(corrections[n][`CPG_CORR_BLOCK]);
-      if (corrections[n][`CPG_CORR_RUN] == params[2][`CPG_RUN_W-1:0] &&
-          (longint'(e.vis) > due || due <= longint'(first_block))) begin
+      applied = due;
+      if (longint'(corr_visible[n]) > applied) applied = longint'(corr_visible[n]);
+      if (longint'(first_block) + 1 > applied) applied = longint'(first_block) + 1;
+      if ((applied - due) % 2 != 0) applied++;
+      replaced = 1'b0;
+      for (int m = n + 1; m < ncorr; m++) begin
+        if (corrections[m][`CPG_CORR_BLOCK_LSB] == corrections[n][`CPG_CORR_BLOCK_LSB] &&
+            longint'(corr_visible[m]) <= applied) begin
+          replaced = 1'b1;
+        end
+      end
+      if (corrections[n][`CPG_CORR_RUN] == params[2][`CPG_RUN_W-1:0] && !replaced &&
+          applied > due) begin
         count_late_corr++;
       end
     end
@@ -577,14 +596,18 @@ module tb_corr;
     return answer;
   endfunction
 
-  function automatic logic [`CPG_CORR_W-1:0] ctab_answer(int ch);
+  // The table keeps an entry per channel and parity of the due block
+  function automatic logic [`CPG_CORR_W-1:0] ctab_answer(int ch, bit parity);
     logic [`CPG_CORR_W-1:0] answer;
     int blk;
     answer = '0;
     blk = lookup_block(ch);
-    for (int n = 0; n < ctab_q[ch].size(); n++)
-    if (ctab_q[ch][n].vis <= blk) answer = ctab_q[ch][n].word;
-    if (ctab_live_valid[ch]) answer = ctab_live[ch];
+    for (int n = 0; n < ctab_q[ch].size(); n++) begin
+      if (ctab_q[ch][n].vis <= blk && ctab_q[ch][n].word[`CPG_CORR_BLOCK_LSB] == parity) begin
+        answer = ctab_q[ch][n].word;
+      end
+    end
+    if (ctab_live_valid[ch][parity]) answer = ctab_live[ch][parity];
     return answer;
   endfunction
 
@@ -631,9 +654,14 @@ module tb_corr;
       end
       if (ctab_req_valid[l] && ctab_req_ready[l]) begin
         ch = int'(ctab_req_channel[l*`CPG_CH_W+:`CPG_CH_W]);
+        if (ctab_req_parity[l] != 1'(lookup_block(ch) % 2)) begin
+          $error("channel %0d looked up parity %0d for block %0d", ch, ctab_req_parity[l],
+                 lookup_block(ch));
+          errors++;
+        end
         p.due = cycle + latency();
         p.data = '0;
-        p.data[`CPG_CORR_W-1:0] = ctab_answer(ch);
+        p.data[`CPG_CORR_W-1:0] = ctab_answer(ch, ctab_req_parity[l]);
         p.present = 1'b1;
         ctab_pend[l].push_back(p);
       end
@@ -889,8 +917,8 @@ module tb_corr;
           logic [`CPG_CORR_W-1:0] entry;
           entry = trigger_q[ch].pop_front();
           entry[`CPG_CORR_BLOCK] = got[`CPG_DUMP_BLOCK] + 2;
-          ctab_live[ch] = entry;
-          ctab_live_valid[ch] = 1'b1;
+          ctab_live[ch][entry[`CPG_CORR_BLOCK_LSB]] = entry;
+          ctab_live_valid[ch][entry[`CPG_CORR_BLOCK_LSB]] = 1'b1;
         end
       end
       if (snap_valid[l] && snap_ready[l]) begin

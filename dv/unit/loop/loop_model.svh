@@ -79,8 +79,10 @@ class loop_model;
   int jumps[NCH];
   bit [7:0] seq[NCH];
 
-  // results
+  // results: the last correction written, and the table's entry of each parity
+  // of the due block
   bit [191:0] corr[NCH];
+  bit [191:0] entry[NCH][2];
   bit [31:0] lstat_queue[$];
   int lstat_channel_queue[$];
   bit [31:0] last_lstat[NCH];
@@ -103,6 +105,8 @@ class loop_model;
       assist_start[c] = 0;
       words_limit[c] = 1 << 30;
       corr[c] = '0;
+      entry[c][0] = '0;
+      entry[c][1] = '0;
       aid_force[c] = 0;
       aid_pend[c] = 0;
       aid_pend_block[c] = 0;
@@ -156,6 +160,9 @@ class loop_model;
     if (c >= num_ch) return;
     if (kind == 1) begin
       clear_state(c);
+      corr[c] = '0;
+      entry[c][0] = '0;
+      entry[c][1] = '0;
       active[c] = 1;
       run[c] = cmd_run;
       mode[c] = cmd_mode;
@@ -550,6 +557,7 @@ class loop_model;
     if (mode[c] != 0) begin
       seq[c]  = seq[c] + 1;
       corr[c] = {dG[31:0], dR[47:0], dF[63:0], due, run[c], seq[c]};
+      entry[c][due[0]] = corr[c];
     end
 
     // wipe-mismatch detector

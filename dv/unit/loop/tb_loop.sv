@@ -43,12 +43,14 @@ module tb_loop #(
   wire [NL-1:0] ctab_req_valid;
   wire [NL-1:0] ctab_req_ready;
   wire [NL*6-1:0] ctab_req_channel;
+  wire [NL-1:0] ctab_req_parity;
 
   // Each lane's driver owns its own variables, so concurrent drivers never share one
   logic lane_dump_valid[NL];
   logic [DUMP_W-1:0] lane_dump_data[NL];
   logic lane_ctab_valid[NL];
   logic [5:0] lane_ctab_channel[NL];
+  logic lane_ctab_parity[NL];
 
   genvar gl;
   generate
@@ -57,6 +59,7 @@ module tb_loop #(
       assign dump_data[gl*DUMP_W+:DUMP_W] = lane_dump_data[gl];
       assign ctab_req_valid[gl] = lane_ctab_valid[gl];
       assign ctab_req_channel[gl*6+:6] = lane_ctab_channel[gl];
+      assign ctab_req_parity[gl] = lane_ctab_parity[gl];
     end
   endgenerate
   wire [NL-1:0] ctab_rsp_valid;
@@ -115,6 +118,7 @@ module tb_loop #(
       .ctab_req_valid  (ctab_req_valid),
       .ctab_req_ready  (ctab_req_ready),
       .ctab_req_channel(ctab_req_channel),
+      .ctab_req_parity (ctab_req_parity),
       .ctab_rsp_valid  (ctab_rsp_valid),
       .ctab_rsp_data   (ctab_rsp_data),
       .loop_cmd_valid  (loop_cmd_valid),
@@ -244,7 +248,7 @@ module tb_loop #(
       started = epoch;
       c = pending_checks.pop_front();
       expect_entry = pending_expect.pop_front();
-      ctab_lookup(check_lane, c, got);
+      ctab_lookup(check_lane, c, got, expect_entry[`CPG_CORR_BLOCK_LSB]);
       check_lane = (check_lane + 1) % NL;
       if (epoch == started) begin
         corr_checked++;
@@ -371,7 +375,8 @@ module tb_loop #(
   // Correction lookups, one outstanding per lane
   bit lane_busy[NL];
 
-  task automatic ctab_lookup(input int lane, input int c, output bit [191:0] entry);
+  task automatic ctab_lookup(input int lane, input int c, output bit [191:0] entry,
+                             input bit parity = 1'b0);
     int wait_cycles;
     int taken;
     int answered;
@@ -384,6 +389,7 @@ module tb_loop #(
     answered = ctab_answered[lane];
     lane_ctab_valid[lane] = 1'b1;
     lane_ctab_channel[lane] = c[5:0];
+    lane_ctab_parity[lane] = parity;
     while (ctab_taken[lane] == taken && epoch == started) @(negedge clk);
     if (epoch != started) begin
       entry = '0;
@@ -809,6 +815,7 @@ module tb_loop #(
       lane_dump_data[l] = '0;
       lane_ctab_valid[l] = 1'b0;
       lane_ctab_channel[l] = '0;
+      lane_ctab_parity[l] = 1'b0;
     end
     for (int c = 0; c < 64; c++) begin
       ring_head[c]  = 0;
@@ -837,6 +844,7 @@ module tb_loop #(
       "aided_mismatch": test_aided_mismatch();
       "aided_lost": test_aided_lost();
       "records": test_records();
+      "ctab_start": test_ctab_start();
       "record_loss": test_record_loss();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
