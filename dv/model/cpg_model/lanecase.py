@@ -326,6 +326,52 @@ def case_stale_correction():
     return case, [("ignored", start + 3), ("applied", start + 25)]
 
 
+def consecutive_corrections(case, count):
+    """The loop's corrections for the first dumps, each due two blocks after its dump.
+
+    The code period is between one and two blocks, so some dumps fall in consecutive
+    blocks and their corrections are due in consecutive blocks.
+    """
+    _, _, _, dumps, _ = case.build()
+    run = case.schedule.run
+    corrections = []
+    for number, dump in enumerate(dumps[:count]):
+        corrections.append(Correction(seq=number + 1, run=run, block=dump.block + 2,
+                                      dfreq=(-1) ** number * ((number + 2) << 37),
+                                      drate=(3 - number) << 22, dcode=(-1) ** number * 150 * (number + 1),
+                                      visible_block=dump.block + 1))
+    due = [entry.block for entry in corrections]
+    if not any(later == earlier + 1 for earlier, later in zip(due, due[1:])):
+        raise SystemExit(f"{case.name}: no corrections due in consecutive blocks")
+    case.schedule.corrections = corrections
+    return [("applied", block) for block in due]
+
+
+def case_correction_consecutive():
+    rng = np.random.default_rng(22)
+    start = 330000
+    case = base_case("correction_consecutive", BAND_L1, codes.random_code(60, rng), 22, start, 24,
+                     doppler=1210.0, rate=0.2, channel_id=5, spacing=(2, 6))
+    case.description = """A 60-chip code, a period of 1,200 samples, so dumps fall in consecutive
+    blocks. Each of the first eight dumps gets a correction due two blocks later and
+    visible from the next block, and every one is applied at its block."""
+    corners = consecutive_corrections(case, 8)
+    add_epochs(case, 2 * BLOCK * (start + 9) + 2 * 77, 1)
+    return case, corners
+
+
+def case_correction_consecutive_l5():
+    rng = np.random.default_rng(23)
+    start = 2000000
+    case = base_case("correction_consecutive_l5", BAND_L5, codes.random_code(300, rng), 23, start,
+                     24, doppler=-980.0, rate=-0.3, channel_id=26, spacing=(1, 3))
+    case.description = """The corrections of correction_consecutive on an L5 channel with a
+    300-chip code, a period of 1,200 samples."""
+    corners = consecutive_corrections(case, 8)
+    add_epochs(case, BLOCK * (start + 9) + 2 * 77, 1)
+    return case, corners
+
+
 def state_entering(case, block):
     """NCO state at the first sample of a block, before its events."""
     channel = Channel(case.target, case.schedule)
@@ -371,8 +417,14 @@ def correction_edges(case):
                 dfreq = signed(-2 * before.freq, 64)
         schedule.corrections.append(Correction(seq=number + 1, run=run, block=block, dfreq=dfreq,
                                                drate=drate, dcode=dcode, visible_block=visible))
-    return [("applied", max(entry.block, entry.visible_block, start + 1))
-            for entry in schedule.corrections] + [("switch", BLOCK * (start + 12))]
+    return [("applied", applied_block(entry, start)) for entry in schedule.corrections] + [
+        ("switch", BLOCK * (start + 12))]
+
+
+def applied_block(entry, start):
+    """The first lookup of the entry's parity that sees it, after the START block."""
+    block = max(entry.block, entry.visible_block, start + 1)
+    return block + (block - entry.block) % 2
 
 
 def case_correction_edges():
@@ -483,6 +535,8 @@ CASES = {
     "correction_edges_l5": case_correction_edges_l5,
     "offset_epoch_corrections": case_offset_epoch_corrections,
     "offset_epoch_corrections_l5": case_offset_epoch_corrections_l5,
+    "correction_consecutive": case_correction_consecutive,
+    "correction_consecutive_l5": case_correction_consecutive_l5,
 }
 
 

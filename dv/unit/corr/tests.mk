@@ -254,6 +254,19 @@ corr_model_offset_epoch_corrections_l5_TOP := tb_corr_l5
 corr_model_offset_epoch_corrections_l5_ARGS := +model_case=offset_epoch_corrections_l5 +root=$(abspath .)
 corr_model_offset_epoch_corrections_l5_SEED := 41
 
+# Corrections due in consecutive blocks, from a code period of 1,200 samples
+TESTS += corr_model_correction_consecutive
+corr_model_correction_consecutive_FILES := dv/unit/corr/files.f
+corr_model_correction_consecutive_TOP := tb_corr
+corr_model_correction_consecutive_ARGS := +model_case=correction_consecutive +root=$(abspath .)
+corr_model_correction_consecutive_SEED := 42
+
+TESTS += corr_model_correction_consecutive_l5
+corr_model_correction_consecutive_l5_FILES := dv/unit/corr/files.f
+corr_model_correction_consecutive_l5_TOP := tb_corr_l5
+corr_model_correction_consecutive_l5_ARGS := +model_case=correction_consecutive_l5 +root=$(abspath .)
+corr_model_correction_consecutive_l5_SEED := 43
+
 TESTS += corr_l5_overrun
 corr_l5_overrun_FILES := dv/unit/corr/files.f
 corr_l5_overrun_TOP := tb_corr_l5

@@ -144,7 +144,7 @@ task automatic test_random_phase(input int dumps_per_lane, input int channels_pe
         bit [191:0] entry;
         int lane;
         lane = $urandom % NL;
-        if (!lane_busy[lane]) ctab_lookup(lane, $urandom % 64, entry);
+        if (!lane_busy[lane]) ctab_lookup(lane, $urandom % 64, entry, 1'($urandom));
         repeat ($urandom % 40) @(posedge clk);
       end
     end
@@ -234,7 +234,7 @@ task automatic test_stale();
   lane = lane_of(3);
   for (int p = 0; p < 4; p++) send_dump(lane, random_dump(3, 8'd40, p, 100 + p, 18'd0));
   wait_idle(3);
-  ctab_lookup(0, 3, entry_before);
+  ctab_lookup(0, 3, entry_before, model.corr[3][`CPG_CORR_BLOCK_LSB]);
 
   // each of these falls into the integration of periods 4 to 7
   send_dump(lane, random_dump(3, 8'd41, 4, 104, 18'd0));
@@ -245,7 +245,7 @@ task automatic test_stale();
   send_dump(lane, random_dump(3, 8'd40, 7, 107, 18'd0));
   send_dump(lane, random_dump(60, 8'd40, 7, 107, 18'd0));
   wait_idle(3);
-  ctab_lookup(1, 3, entry_after);
+  ctab_lookup(1, 3, entry_after, model.corr[3][`CPG_CORR_BLOCK_LSB]);
   if (entry_after !== entry_before) fail("a discarded integration changed the correction");
 
   // the next integration is complete again
@@ -256,7 +256,7 @@ task automatic test_stale();
   command(3, 8'd40, 2, 3);
   for (int p = 12; p < 16; p++) send_dump(lane, random_dump(3, 8'd40, p, 100 + p, 18'd0));
   wait_idle(3);
-  ctab_lookup(2, 3, entry_after);
+  ctab_lookup(2, 3, entry_after, model.corr[3][`CPG_CORR_BLOCK_LSB]);
   if (entry_after !== model.corr[3]) fail("a stopped channel changed its correction");
   if (model.counters[2] != 6 || model.counters[3] != 1 || model.counters[1] != 2 ||
         model.counters[5] != 1 || model.counters[4] != 2) begin
@@ -270,14 +270,12 @@ task automatic test_stale();
   end
 
   // a START while the closing dump is in the intake or the integration stage
-  // drops its integration
+  // drops its integration, and the START leaves both entries zero
   for (int delay = 3; delay <= 43; delay += 40) begin
     int seen_before;
-    bit [191:0] entry_kept;
     command(3, 8'(42 + delay), 1, 3);
     for (int p = 0; p < 3; p++) send_dump(lane, random_dump(3, 8'(42 + delay), p, p, 18'd0));
     wait_idle(3);
-    entry_kept  = model.corr[3];
     seen_before = lstat_seen;
     send_dump(lane, random_dump(3, 8'(42 + delay), 3, 3, 18'd0));
     repeat (delay) @(posedge clk);
@@ -288,9 +286,10 @@ task automatic test_stale();
     void'(model.lstat_channel_queue.pop_back());
     void'(expected_corr_queue.pop_back());
     model.counters[4]--;
-    model.corr[3] = entry_kept;
-    ctab_lookup(3, 3, entry_after);
-    if (entry_after !== entry_kept) fail("a dropped integration wrote its correction");
+    for (int parity = 0; parity < 2; parity++) begin
+      ctab_lookup(3, 3, entry_after, 1'(parity));
+      if (entry_after !== '0) fail("a dropped integration wrote its correction");
+    end
   end
 
   // a time break stops every channel
@@ -961,6 +960,71 @@ task automatic test_record_loss();
          records_refused,
          records_failed
          ));
+  end
+  check_counters();
+endtask
+
+// Two entries per channel, by the parity of the due block. Integrations that end
+// in consecutive blocks keep both corrections, a STOP keeps them and a START
+// clears both.
+task automatic test_ctab_start();
+  longint k[7];
+  int s[7];
+  int c;
+  int lane;
+  bit [7:0] rn;
+  bit [191:0] got;
+  c  = 7;
+  rn = 8'd90;
+  lane = lane_of(c);
+  for (int i = 0; i < 7; i++) begin
+    k[i] = longint'($urandom) | 64'd1;
+    s[i] = $urandom % 16;
+  end
+  set_coefficients(c, k, s, 512);
+  set_control(c, 1, 20, 1'b0, 0);
+
+  for (int round = 0; round < 3; round++) begin
+    int first;
+    first = 200 + 10 * round;
+    command(c, rn, 1, 3);
+    for (int parity = 0; parity < 2; parity++) begin
+      ctab_lookup(parity, c, got, 1'(parity));
+      if (got !== '0) fail($sformatf("round %0d: START left entry %0d as %h", round, parity, got));
+    end
+
+    // integrations of one period each, ending in blocks first and first + 1
+    send_dump(lane, random_dump(c, rn, 0, first, 18'd0));
+    send_dump(lane, random_dump(c, rn, 1, first + 1, 18'd0));
+    wait_idle(c);
+    for (int parity = 0; parity < 2; parity++) begin
+      bit [31:0] due;
+      due = 32'(first + 2 + (parity != (first % 2)));
+      ctab_lookup(parity, c, got, 1'(parity));
+      if (got !== model.entry[c][parity] || got[`CPG_CORR_BLOCK] !== due ||
+          got[`CPG_CORR_RUN] !== rn) begin
+        fail($sformatf("round %0d: entry %0d is %h, model %h, due %0d", round, parity, got,
+                       model.entry[c][parity], due));
+      end
+    end
+
+    // a STOP keeps the entries, the next START clears them
+    if (round == 1) begin
+      command(c, rn, 2, 3);
+      for (int parity = 0; parity < 2; parity++) begin
+        ctab_lookup(parity, c, got, 1'(parity));
+        if (got !== model.entry[c][parity]) fail($sformatf("STOP changed entry %0d", parity));
+      end
+    end
+    rn = rn + 8'd1;
+  end
+
+  // the other channels' entries are left alone
+  command(c + 1, 8'd5, 1, 3);
+  for (int parity = 0; parity < 2; parity++) begin
+    ctab_lookup(parity, c, got, 1'(parity));
+    if (got !== model.entry[c][parity]) fail($sformatf("a START of channel %0d cleared channel %0d",
+                                                      c + 1, c));
   end
   check_counters();
 endtask

@@ -198,3 +198,16 @@ loop_record_loss_l1l5_FILES := dv/unit/loop/files.f
 loop_record_loss_l1l5_TOP := tb_loop_l1l5
 loop_record_loss_l1l5_ARGS := +test=record_loss
 loop_record_loss_l1l5_SEED := 32
+
+# Correction table: both parities of the due block, and a START clearing them
+TESTS += loop_ctab_start
+loop_ctab_start_FILES := dv/unit/loop/files.f
+loop_ctab_start_TOP := tb_loop
+loop_ctab_start_ARGS := +test=ctab_start
+loop_ctab_start_SEED := 33
+
+TESTS += loop_ctab_start_l1l5
+loop_ctab_start_l1l5_FILES := dv/unit/loop/files.f
+loop_ctab_start_l1l5_TOP := tb_loop_l1l5
+loop_ctab_start_l1l5_ARGS := +test=ctab_start
+loop_ctab_start_l1l5_SEED := 34
