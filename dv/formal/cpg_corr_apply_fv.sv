@@ -38,7 +38,8 @@ module cpg_corr_apply_fv #(
     // followed channel and correction
     input [     CH_AW-1:0] pick_channel,
     input [`CPG_SEQ_W-1:0] pick_seq,
-    input [`CPG_RUN_W-1:0] pick_run
+    input [`CPG_RUN_W-1:0] pick_run,
+    input                  pick_parity
 );
 
   localparam BW = `CPG_BLOCK_W;
@@ -59,6 +60,7 @@ module cpg_corr_apply_fv #(
   wire [           `CPG_CH_W-1:0] mbox_req_channel;
   wire                            ctab_req_valid;
   wire [           `CPG_CH_W-1:0] ctab_req_channel;
+  wire                            ctab_req_parity;
   wire                            seg_req_valid;
   wire                            tcfg_req_valid;
   wire                            plan_valid;
@@ -88,6 +90,7 @@ module cpg_corr_apply_fv #(
       .ctab_req_valid       (ctab_req_valid),
       .ctab_req_ready       (ctab_req_ready),
       .ctab_req_channel     (ctab_req_channel),
+      .ctab_req_parity      (ctab_req_parity),
       .ctab_rsp_valid       (ctab_rsp_valid),
       .ctab_rsp_data        (ctab_rsp_data),
       .seg_req_valid        (seg_req_valid),
@@ -143,14 +146,20 @@ module cpg_corr_apply_fv #(
   reg             started_reg = 1'b0;
   reg [CH_AW-1:0] channel_reg;
   reg [KEY_W-1:0] key_reg;
+  reg             pkey_reg;
 
   always @(posedge clk) begin
     started_reg <= 1'b1;
     if (!started_reg) begin
       channel_reg <= pick_channel;
       key_reg     <= {pick_run, pick_seq};
+      pkey_reg    <= pick_parity;
     end
   end
+
+  // parity of the block the lane prepares
+  wire parity = u_dut.block_reg[0];
+  wire key_parity = parity == pkey_reg;
 
   // lookups in flight, one of each kind at a time
   reg mbox_wait_reg;
@@ -177,25 +186,33 @@ module cpg_corr_apply_fv #(
     end
   end
 
-  // the followed entry as the loop left it, answered as it was at the grant
+  // the followed channel's two entries as the loop left them, the answer as it
+  // was at the grant, and the entry of the followed parity
   localparam TABLE_W = 48;
-  reg [TABLE_W-1:0] entry_reg;
+  reg [TABLE_W-1:0] entries_reg[0:1];
   reg [TABLE_W-1:0] answer_reg;
+  reg answer_parity_reg;
+  wire [TABLE_W-1:0] entry_reg = entries_reg[pkey_reg];
+  wire table_parity = table_data[`CPG_CORR_BLOCK_LSB];
   wire entry_holds = entry_reg[KEY_W-1:0] == key_reg;
-  wire write_holds = table_data[KEY_W-1:0] == key_reg;
+  wire write_holds = table_data[KEY_W-1:0] == key_reg && table_parity == pkey_reg;
   wire hold_starts = table_write && write_holds && !entry_holds;
+  wire entry_write = table_write && table_parity == pkey_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      entry_reg <= {TABLE_W{1'b0}};
+      entries_reg[0] <= {TABLE_W{1'b0}};
+      entries_reg[1] <= {TABLE_W{1'b0}};
     end else if (table_write) begin
-      entry_reg <= table_data[TABLE_W-1:0];
+      entries_reg[table_parity] <= table_data[TABLE_W-1:0];
     end
     if (ctab_req_valid && ctab_req_ready) begin
       ctab_followed_reg <= ctab_req_channel == {{(`CPG_CH_W - CH_AW) {1'b0}}, channel_reg};
-      answer_reg        <= entry_reg;
+      answer_reg        <= entries_reg[ctab_req_parity];
+      answer_parity_reg <= ctab_req_parity;
     end
   end
+  wire answer_key = ctab_followed_reg && answer_parity_reg == pkey_reg;
 
   always @(*) begin
     assume (rst_n == started_reg);
@@ -223,25 +240,29 @@ module cpg_corr_apply_fv #(
   wire [BW-1:0] lead = corr_block - plan_block[BW-1:0];
   wire due = lead[BW-1] || lead == {BW{1'b0}};
 
-  // the context word of the followed channel as the rules leave it
+  // the context word of the followed channel as the rules leave it, a SEEN and
+  // SEQ for each parity
   reg model_valid_reg;
-  reg model_seen_reg;
-  reg [`CPG_SEQ_W-1:0] model_seq_reg;
+  reg model_seen_reg[0:1];
+  reg [`CPG_SEQ_W-1:0] model_seq_reg[0:1];
   reg expect_reg;
 
   wire expect_apply = !plan_start && corr[`CPG_CORR_RUN] == plan_run &&
-      (!model_seen_reg || corr[`CPG_CORR_SEQ] != model_seq_reg) && due;
+      (!model_seen_reg[parity] || corr[`CPG_CORR_SEQ] != model_seq_reg[parity]) && due;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       model_valid_reg <= 1'b0;
     end else if (write_back) begin
-      model_valid_reg <= model_valid_reg || plan_start;
-      model_seen_reg  <= !plan_start && (expect_reg || model_seen_reg);
-      if (expect_reg) model_seq_reg <= corr[`CPG_CORR_SEQ];
+      model_valid_reg         <= model_valid_reg || plan_start;
+      model_seen_reg[parity]  <= !plan_start && (expect_reg || model_seen_reg[parity]);
+      model_seen_reg[!parity] <= !plan_start && model_seen_reg[!parity];
+      if (expect_reg) model_seq_reg[parity] <= corr[`CPG_CORR_SEQ];
     end
     if (decide) expect_reg <= expect_apply;
   end
+  wire key_seen = model_seen_reg[pkey_reg];
+  wire [`CPG_SEQ_W-1:0] key_seq = model_seq_reg[pkey_reg];
 
   // the followed channel's turn once its table answer is in
   wire turn_looked_up = followed && !start_done && !u_dut.start_reg &&
@@ -263,14 +284,20 @@ module cpg_corr_apply_fv #(
   always @(posedge clk) begin
     if (decide) begin
       decided_reg     <= u_dut.corr_apply;
-      decided_key_reg <= u_dut.corr_apply && corr[KEY_W-1:0] == key_reg;
+      decided_key_reg <= u_dut.corr_apply && corr[KEY_W-1:0] == key_reg && key_parity;
     end
   end
 
   // applications of the followed correction in this run while the table holds it
   reg [1:0] count_reg;
 
-  wire refused = model_seen_reg && model_seq_reg == key_reg[`CPG_SEQ_W-1:0];
+  wire refused = key_seen && key_seq == key_reg[`CPG_SEQ_W-1:0];
+  wire [`CPG_SEQ_W-1:0] stored_seq[0:1];
+  wire stored_seen[0:1];
+  assign stored_seq[0]  = stored[`CPG_CTXA_CORR_SEQ0];
+  assign stored_seq[1]  = stored[`CPG_CTXA_CORR_SEQ1];
+  assign stored_seen[0] = stored[`CPG_CTXA_CORR_SEEN0];
+  assign stored_seen[1] = stored[`CPG_CTXA_CORR_SEEN1];
 
   always @(posedge clk) begin
     if (!rst_n || start_done || hold_starts) begin
@@ -303,16 +330,16 @@ module cpg_corr_apply_fv #(
       if (count_reg != 2'd0) assert (model_valid_reg);
       if (count_reg != 2'd0 && refused && turn_decided) assert (!decided_key_reg);
       if (count_reg != 2'd0 && !refused) begin
-        if (ctab_wait_reg && ctab_followed_reg) assert (answer_reg[KEY_W-1:0] != key_reg);
-        if (turn_looked_up) assert (corr[KEY_W-1:0] != key_reg);
+        if (ctab_wait_reg && answer_key) assert (answer_reg[KEY_W-1:0] != key_reg);
+        if (turn_looked_up && key_parity) assert (corr[KEY_W-1:0] != key_reg);
         if (turn_decided) assert (!decided_key_reg);
       end
       if (count_reg != 2'd0 && entry_holds) begin
-        assert (model_valid_reg && model_seen_reg);
-        assert (model_seq_reg == key_reg[`CPG_SEQ_W-1:0]);
+        assert (model_valid_reg && key_seen);
+        assert (key_seq == key_reg[`CPG_SEQ_W-1:0]);
         assert (u_dut.run_reg[channel_reg] == key_reg[KEY_W-1:`CPG_SEQ_W]);
-        if (ctab_wait_reg && ctab_followed_reg) assert (answer_reg[KEY_W-1:0] == key_reg);
-        if (turn_looked_up) assert (corr[KEY_W-1:0] == key_reg);
+        if (ctab_wait_reg && answer_key) assert (answer_reg[KEY_W-1:0] == key_reg);
+        if (turn_looked_up && key_parity) assert (corr[KEY_W-1:0] == key_reg);
       end
       // the turn in flight and the stored word, as the induction needs them
       if (u_dut.running_reg[channel_reg] && !(followed && u_dut.start_reg &&
@@ -330,13 +357,26 @@ module cpg_corr_apply_fv #(
         assert (u_dut.state_reg == P_LOOKUP || u_dut.state_reg == P_DRAIN);
       end
       if (ctab_wait_reg) assert (ctab_followed_reg == followed);
+      if (ctab_req_valid) assert (ctab_req_parity == parity);
+      if (ctab_wait_reg) assert (answer_parity_reg == parity);
+      for (int p = 0; p < 2; p++) begin
+        if (entries_reg[p] != {TABLE_W{1'b0}}) begin
+          assert (entries_reg[p][`CPG_CORR_BLOCK_LSB] == p[0]);
+        end
+      end
       if (model_valid_reg) begin
-        assert (stored[`CPG_CTXA_CORR_SEEN] == model_seen_reg);
-        if (model_seen_reg) assert (stored[`CPG_CTXA_CORR_SEQ] == model_seq_reg);
+        for (int p = 0; p < 2; p++) begin
+          assert (stored_seen[p] == model_seen_reg[p]);
+          if (model_seen_reg[p]) assert (stored_seq[p] == model_seq_reg[p]);
+        end
       end
       if (turn_read && model_valid_reg) begin
-        assert (u_dut.corr_seen == model_seen_reg);
-        if (model_seen_reg) assert (u_dut.corr_last_seq == model_seq_reg);
+        assert (u_dut.corr_seen == model_seen_reg[parity]);
+        if (model_seen_reg[parity]) assert (u_dut.corr_last_seq == model_seq_reg[parity]);
+        assert (u_dut.seen_even == model_seen_reg[0]);
+        assert (u_dut.seen_odd == model_seen_reg[1]);
+        if (model_seen_reg[0]) assert (u_dut.last_seq_even == model_seq_reg[0]);
+        if (model_seen_reg[1]) assert (u_dut.last_seq_odd == model_seq_reg[1]);
       end
       if (turn_decided || (followed && u_dut.state_reg == P_LOOKUP)) begin
         assert (u_dut.running_reg[channel_reg]);
@@ -346,21 +386,21 @@ module cpg_corr_apply_fv #(
         if (u_dut.start_reg) assert (count_reg == 2'd0);
         assert (u_dut.apply_corr_reg == decided_reg);
         if (u_dut.start_reg) assert (!decided_reg);
-        if (decided_key_reg) assert (decided_reg && corr[KEY_W-1:0] == key_reg);
+        if (decided_key_reg) assert (decided_reg && corr[KEY_W-1:0] == key_reg && key_parity);
         if (decided_reg) assert (corr[`CPG_CORR_RUN] == plan_run);
         if (u_dut.state_reg != P_PLAN && model_valid_reg) assert (expect_reg == decided_reg);
         if (u_dut.state_reg == P_PLAN && decided_key_reg && model_valid_reg) begin
-          assert (model_seen_reg && model_seq_reg == key_reg[`CPG_SEQ_W-1:0]);
+          assert (key_seen && key_seq == key_reg[`CPG_SEQ_W-1:0]);
         end
       end
       if (write_back && model_valid_reg && !plan_start) begin
-        assert (u_dut.seen_end == (expect_reg || model_seen_reg));
+        assert (u_dut.seen_end == (expect_reg || model_seen_reg[parity]));
         if (u_dut.seen_end) begin
-          assert (u_dut.seq_end == (expect_reg ? corr[`CPG_CORR_SEQ] : model_seq_reg));
+          assert (u_dut.seq_end == (expect_reg ? corr[`CPG_CORR_SEQ] : model_seq_reg[parity]));
         end
       end
       if (write_back && plan_start) begin
-        assert (!u_dut.seen_end);
+        assert (!u_dut.seen_even_end && !u_dut.seen_odd_end);
       end
     end
   end
@@ -368,22 +408,22 @@ module cpg_corr_apply_fv #(
   // ---------------------------------------------------------------------------
   // Bounded response
   // ---------------------------------------------------------------------------
-  // We count the blocks that end while the followed entry is due, of the channel's
-  // run and not applied, from the entry's last write or the channel's START. One
-  // such block may end, when the entry was written after the channel's lookup.
-  wire block_end = plan_valid && plan_take && !halt && plan_channel == LAST_CH;
+  // We count the blocks of the followed parity that end while the followed entry is
+  // due, of the channel's run and not applied, from the entry's last write or the
+  // channel's START. One such block may end, when the entry was written after the
+  // channel's lookup.
+  wire block_end = plan_valid && plan_take && !halt && plan_channel == LAST_CH && key_parity;
   wire [BW-1:0] entry_lead = entry_reg[`CPG_CORR_BLOCK] - u_dut.block_reg[BW-1:0];
   wire entry_due = entry_lead[BW-1] || entry_lead == {BW{1'b0}};
   wire [`CPG_RUN_W-1:0] lane_run = u_dut.run_reg[channel_reg];
   wire lane_running = u_dut.running_reg[channel_reg];
-  wire entry_applied = stored[`CPG_CTXA_CORR_SEEN] &&
-      stored[`CPG_CTXA_CORR_SEQ] == key_reg[`CPG_SEQ_W-1:0];
+  wire entry_applied = stored_seen[pkey_reg] && stored_seq[pkey_reg] == key_reg[`CPG_SEQ_W-1:0];
   wire entry_waiting = entry_holds && lane_running && lane_run == key_reg[KEY_W-1:`CPG_SEQ_W] &&
       !entry_applied && entry_due;
   reg [1:0] late_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || table_write || start_done) begin
+    if (!rst_n || entry_write || start_done) begin
       late_reg <= 2'd0;
     end else if (block_end) begin
       late_reg <= !entry_waiting ? 2'd0 : (late_reg == 2'd3) ? 2'd3 : late_reg + 1'b1;
@@ -397,11 +437,10 @@ module cpg_corr_apply_fv #(
   reg [1:0] late_seen_reg;
   wire [BW-1:0] seen_lead = seen_reg[`CPG_CORR_BLOCK] - u_dut.block_reg[BW-1:0];
   wire seen_due = seen_lead[BW-1] || seen_lead == {BW{1'b0}};
-  wire seen_applied = stored[`CPG_CTXA_CORR_SEEN] &&
-      stored[`CPG_CTXA_CORR_SEQ] == seen_reg[`CPG_CORR_SEQ];
+  wire seen_applied = stored_seen[pkey_reg] && stored_seq[pkey_reg] == seen_reg[`CPG_CORR_SEQ];
   wire seen_waiting = seen_valid_reg && lane_running && lane_run == seen_reg[`CPG_CORR_RUN] &&
       !seen_applied && seen_due;
-  wire answer_new = decide && !u_dut.start_reg &&
+  wire answer_new = decide && !u_dut.start_reg && key_parity &&
       (!seen_valid_reg || corr[TABLE_W-1:0] != seen_reg);
 
   always @(posedge clk) begin
@@ -450,11 +489,11 @@ module cpg_corr_apply_fv #(
           end
           if (late_reg != 2'd0) begin
             assert (entry_holds);
-            if (ctab_wait_reg && ctab_followed_reg) assert (answer_reg == entry_reg);
-            if (turn_looked_up) assert (corr[TABLE_W-1:0] == entry_reg);
+            if (ctab_wait_reg && answer_key) assert (answer_reg == entry_reg);
+            if (turn_looked_up && key_parity) assert (corr[TABLE_W-1:0] == entry_reg);
             if (turn_open) assert (!u_dut.start_reg);
-            if (turn_over && lane_running && lane_run == key_reg[KEY_W-1:`CPG_SEQ_W] &&
-                !entry_applied) begin
+            if (turn_over && key_parity && lane_running &&
+                lane_run == key_reg[KEY_W-1:`CPG_SEQ_W] && !entry_applied) begin
               assert (!entry_due);
             end
           end
@@ -462,9 +501,9 @@ module cpg_corr_apply_fv #(
             assert (seen_valid_reg);
             if (turn_open && u_dut.state_reg != P_LOOKUP) begin
               assert (!u_dut.start_reg);
-              assert (corr[TABLE_W-1:0] == seen_reg);
+              if (key_parity) assert (corr[TABLE_W-1:0] == seen_reg);
             end
-            if (turn_over && lane_running && lane_run == seen_reg[`CPG_CORR_RUN] &&
+            if (turn_over && key_parity && lane_running && lane_run == seen_reg[`CPG_CORR_RUN] &&
                 !seen_applied) begin
               assert (!seen_due);
             end

@@ -1,7 +1,8 @@
 // Formal harness of the correction table cpg_loop_ctab. Every lane lookup is
-// answered once, on its own lane, with the last value written to the channel
-// before the lookup was granted, or zero if none was. One channel chosen at
-// random is followed, and one byte of the entry stands for every bit.
+// answered once, on its own lane, with the last value written to the channel and
+// parity before the lookup was granted, or zero if none was since reset or the
+// channel's last START. One channel and parity chosen at random are followed, and
+// one byte of the entry stands for every bit.
 `include "cpg_defs.vh"
 
 module cpg_loop_ctab_fv #(
@@ -14,7 +15,11 @@ module cpg_loop_ctab_fv #(
     input [             `CPG_CORR_W-1:0] write_data,
     input [          `CPG_MAX_LANES-1:0] ctab_req_valid,
     input [`CPG_MAX_LANES*`CPG_CH_W-1:0] ctab_req_channel,
-    input [               `CPG_CH_W-1:0] pick_channel
+    input [          `CPG_MAX_LANES-1:0] ctab_req_parity,
+    input                                clear_valid,
+    input [               `CPG_CH_W-1:0] clear_channel,
+    input [               `CPG_CH_W-1:0] pick_channel,
+    input                                pick_parity
 );
 
   localparam NL = `CPG_MAX_LANES;
@@ -33,20 +38,27 @@ module cpg_loop_ctab_fv #(
       .write_valid     (write_valid),
       .write_channel   (write_channel),
       .write_data      (write_data),
+      .clear_valid     (clear_valid),
+      .clear_channel   (clear_channel),
       .ctab_req_valid  (ctab_req_valid),
       .ctab_req_ready  (ctab_req_ready),
       .ctab_req_channel(ctab_req_channel),
+      .ctab_req_parity (ctab_req_parity),
       .ctab_rsp_valid  (ctab_rsp_valid),
       .ctab_rsp_data   (ctab_rsp_data)
   );
 
-  // reset in the first cycle only, the followed channel chosen then
+  // reset in the first cycle only, the followed channel and parity chosen then
   reg          started_reg = 1'b0;
   reg [CW-1:0] channel_reg;
+  reg          parity_reg;
 
   always @(posedge clk) begin
     started_reg <= 1'b1;
-    if (!started_reg) channel_reg <= pick_channel;
+    if (!started_reg) begin
+      channel_reg <= pick_channel;
+      parity_reg  <= pick_parity;
+    end
   end
 
   always @(*) begin
@@ -55,17 +67,22 @@ module cpg_loop_ctab_fv #(
     if (write_valid) assume (write_channel < NUM_CH);
   end
 
-  // the followed channel as the writer left it
+  // the followed entry as the writer and the STARTs left it, a START winning
+  // over a write in its cycle
   reg       shadow_written_reg;
   reg [7:0] shadow_data_reg;
+  wire      follow_write = write_valid && write_channel == channel_reg &&
+      write_data[`CPG_CORR_BLOCK_LSB] == parity_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       shadow_written_reg <= 1'b0;
-    end else if (write_valid && write_channel == channel_reg) begin
+    end else if (clear_valid && clear_channel == channel_reg) begin
+      shadow_written_reg <= 1'b0;
+    end else if (follow_write) begin
       shadow_written_reg <= 1'b1;
-      shadow_data_reg    <= write_data[7:0];
     end
+    if (follow_write) shadow_data_reg <= write_data[7:0];
   end
 
   // lookups in flight: granted one cycle, answered two cycles later
@@ -86,7 +103,7 @@ module cpg_loop_ctab_fv #(
       reading_reg <= granted_reg;
       for (lane = 0; lane < NL; lane = lane + 1) begin
         followed_reg[0][lane] <= ctab_req_ready[lane] &&
-            ctab_req_channel[lane*CW+:CW] == channel_reg;
+            ctab_req_channel[lane*CW+:CW] == channel_reg && ctab_req_parity[lane] == parity_reg;
       end
       expected_reg[0] <= shadow_written_reg ? shadow_data_reg : 8'd0;
       followed_reg[1] <= followed_reg[0];
