@@ -460,6 +460,10 @@ switch, a code epoch and a measurement epoch on one sample, a correction
 applied at block ``k + 2``, a stale correction from an earlier run, an
 invalid block, and corrections at the edges of their arithmetic on both bands
 (``corr_model_correction_edges`` and ``corr_model_correction_edges_l5``). In
+``corr_model_correction_consecutive`` and its L5 twin the code period is 1,200
+samples, so dumps fall in consecutive blocks, and each of the first eight dumps
+gets a correction due two blocks later and written in the next block. Every one
+must be applied at its due block, including those due in consecutive blocks. In
 every lane case the testbench also compares the NCO state bit for bit at each
 block start of the case's channel, after the block's correction and segment
 switch, and the prediction context the lane writes back for the next block.
@@ -926,6 +930,11 @@ below runs in both builds (``_l1l5`` suffix for the L1/L5 build).
        the next record has ``LOST`` = 4), then refuses half the records and
        fails 30% of the rest. The ``LOST`` fields of the written records plus
        the count still held add up to ``RECORDS_LOST``.
+   * - ``loop_ctab_start``
+     - Integrations of one period that end in consecutive blocks, in three
+       runs of one channel. Both entries are read back by parity, each with
+       its own due block, equal to the model. A STOP keeps them, every START
+       leaves both zero, and a START of another channel leaves them alone.
 
 The checkers of ``cpg_loop_aiding`` and ``cpg_loop_record`` are bound in
 these runs too. The loop's own bound checker asserts that the word is asked
@@ -1765,8 +1774,9 @@ assertion in the bound checkers, so the simulation tests check it too.
        unbounded (k-induction, depth 14)
    * - ``tables`` (ctab, mbox)
      - one grant at a time to a lane that asks, one answer per grant, the
-       answer the last value written before the grant (mailbox: zero after a
-       time break), a mailbox write blocks lookups
+       answer the last value written before the grant (correction table: to
+       the channel and parity asked for, zero after the channel's START;
+       mailbox: zero after a time break), a mailbox write blocks lookups
      - 3 and 4 channels, 8-bit data slice, unbounded
 
    * - ``corr_dump.periods``
@@ -1787,17 +1797,18 @@ assertion in the bound checkers, so the simulation tests check it too.
 
    * - ``corr_apply.once``
      - at every decision the lane applies a correction exactly when the rules
-       say (own run, not seen with this sequence number, due by the signed
+       say (own run, not seen with this sequence number in the block's
+       parity, lookup of the block's parity, due by the signed
        32-bit test of the due block less the block, not in a START block),
-       the late flag is set when it is late, the seen flag and sequence
-       number written back equal the rule, and a correction is applied at
+       the late flag is set when it is late, the seen flags and sequence
+       numbers of both parities written back equal the rule, and a correction is applied at
        most once per run while the table holds it
      - ``cpg_corr_prep`` with 3 channels, the MAC program cut, lookups,
        commands, table writes, halts and turn timing free after a reset at
        the start, unbounded by induction (depth 24)
    * - ``corr_apply.due``
-     - the properties of ``once``, and a due correction is applied within
-       one block: at most one block ends while the followed entry is due, of
+     - the properties of ``once``, and a due correction is applied at the
+       next block of its parity: at most one such block ends while the followed entry is due, of
        the channel's run and not applied, counted from its last write or the
        channel's START (the entry written after the channel's lookup in its
        due block). The same bound holds counted from the lane's last answer

@@ -124,29 +124,41 @@ break.
 Corrections
 -----------
 
-The lane reads the correction table entry of a running channel once per block
-and never writes the table. It keeps in the channel's context the sequence number
-of the last correction applied in the current run. An entry is applied at the
-first sample of block k when all of these hold:
+The lane reads one correction table entry of a running channel per block, the
+channel's entry for due blocks of the block's parity, and never writes the table.
+The channel's context keeps, for each parity, whether an entry of that parity
+has been applied in the current run and the ``seq`` of the last one applied. A
+START clears both. An entry is applied at the first sample of block k when all
+of these hold:
 
 - its ``run`` equals the channel's run number;
-- no correction has been applied in this run yet, or its ``seq`` differs from the
-  last one applied;
+- no entry of k's parity has been applied in this run yet, or its ``seq``
+  differs from the last one applied of that parity;
 - its due block b has come (b - k zero or negative as a 32-bit signed number,
   the same test as for commands).
 
-An entry whose due block has already passed is applied at the first sample of
-the current block, counted in LATE_CORR_COUNT, signalled on the LATE_CORR
-interrupt, and flagged LATE_CORR in the dump that holds that sample and in the
-snapshot of that block. No correction is applied at a START block, so an entry
-due at the START block is applied late one block later. Because a table entry
-with a matching run is taken as meant for the channel, run numbers should start
-at 1 and the table should reset to run 0.
+No correction is applied at a START block. A dump leaves the lane at least 1,000
+cycles before the lane looks up the channel's correction for the block after
+next. So when the loop writes a correction due at k + 2 within 1,000 cycles of
+taking a dump whose epoch is in block k, the lane applies it at the start of
+block k + 2, exactly once. This holds when integrations end in consecutive
+blocks too, because their corrections are due in blocks of different parity.
 
-A dump leaves the lane at least 1,000 cycles before the lane looks up the
-channel's correction for the block after next. So when the loop writes a
-correction due at k + 2 within 1,000 cycles of taking a dump whose epoch is in
-block k, the lane applies it at the start of block k + 2, exactly once.
+A correction the loop writes after the lane's lookup of its due block b is
+applied late, at the next block of the same parity whose lookup sees it (b + 2,
+b + 4 and so on). An entry due at the START block is therefore applied two
+blocks later. A late correction is counted in LATE_CORR_COUNT, signalled on the
+LATE_CORR interrupt, and flagged LATE_CORR in the dump that holds the block's
+first sample and in the snapshot of that block. If the loop writes the
+channel's next correction of the same parity before then, the new entry
+replaces it and the late one is never applied. For example, a correction due at
+block 10 that the loop writes while the lane prepares block 10 is applied at
+block 12, unless a correction due at block 12 is written before the lane looks
+up block 12.
+
+A loop START clears both of the channel's entries, which then read as run 0,
+and run numbers never take the value 0, so an entry of an earlier run is never
+applied.
 
 Segments
 --------

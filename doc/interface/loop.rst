@@ -64,10 +64,12 @@ Ports
      - in, out, in
      - 4, 4, 4 x ``CPG_DUMP_W``
      - dumps from the lane FIFOs, one handshake per lane
-   * - ``ctab_req_valid``, ``ctab_req_ready``, ``ctab_req_channel``
-     - in, out, in
-     - 4, 4, 4 x 6
-     - correction lookups, one port per lane
+   * - ``ctab_req_valid``, ``ctab_req_ready``, ``ctab_req_channel``,
+       ``ctab_req_parity``
+     - in, out, in, in
+     - 4, 4, 4 x 6, 4
+     - correction lookups, one port per lane. ``ctab_req_parity`` is bit 0 of
+       the block the lane prepares
    * - ``ctab_rsp_valid``, ``ctab_rsp_data``
      - out
      - 4, 4 x ``CPG_CORR_W``
@@ -620,8 +622,10 @@ error is counted in ``RECORDS`` and pulses RECORD.
 Corrections
 -----------
 
-When the mode is not OFF, every processed integration writes the channel's
-entry of the correction table (``CPG_CORR_*``):
+The correction table holds two entries per channel, one for due blocks with
+bit 0 clear and one for due blocks with bit 0 set. When the mode is not OFF,
+every processed integration writes the entry of its due block's parity
+(``CPG_CORR_*``):
 
 .. list-table::
    :header-rows: 1
@@ -643,15 +647,24 @@ entry of the correction table (``CPG_CORR_*``):
      - ``dG``, added by the lane to ``G_dll``
 
 The entry is written in the cycle of the integration's ``lstat_valid`` pulse. A
-lookup accepted after that pulse returns the new entry. The four ports share one
-read of the table per cycle and are served round-robin, so a request waits at
-most three cycles for ``ctab_req_ready``, and each accepted request is answered
-exactly two cycles later. A lookup accepted in the cycle of the write returns
-the old entry, and the lane sees the new one at its next lookup.
+lookup returns the channel's entry of the parity given by ``ctab_req_parity``,
+and one accepted after that pulse returns the new entry. The four ports share
+one read of the table per cycle and are served round-robin, so a request waits
+at most three cycles for ``ctab_req_ready``, and each accepted request is
+answered exactly two cycles later. A lookup accepted in the cycle of the write
+returns the old entry, and the lane sees the new one at its next lookup of that
+parity.
 
-One entry per channel is enough, because integrations of a channel are at
-least one code period (1 ms) apart and the lane reads the entry at every
-context load.
+Two entries per channel are enough. Code periods are longer than 1055 tracking
+samples (see the correlator's limits), so a channel has at most one code epoch
+per block and its integrations end in different blocks. Consecutive corrections
+therefore have different due blocks, and one due at k + 2 is never replaced by
+the next, due at k + 3 or later, before the lane looks it up in block k + 2.
+
+A START command (``loop_cmd_kind`` START) clears both entries of its channel,
+so they read as zero (run 0) until the loop writes them again. A write of the
+channel in the same cycle is of the run the START ends and is cleared too. An
+entry not written since reset also reads as zero.
 
 Wipe-mismatch detector
 ----------------------
