@@ -49,10 +49,10 @@ module cpg_loop_ctab #(
   integer               k;
 
   // Entry addresses: channel index, then the due block's parity
-  wire [ADDR_W-1:0] write_addr = {write_channel[IDX_W-1:0], write_data[`CPG_CORR_BLOCK_LSB]};
-  wire [ADDR_W-1:0] read_addr = {read_channel[IDX_W-1:0], read_parity};
-  wire [ADDR_W-1:0] clear_even = {clear_channel[IDX_W-1:0], 1'b0};
-  wire [ADDR_W-1:0] clear_odd = {clear_channel[IDX_W-1:0], 1'b1};
+  wire    [ ADDR_W-1:0] write_addr = {write_channel[IDX_W-1:0], write_data[`CPG_CORR_BLOCK_LSB]};
+  wire    [ ADDR_W-1:0] read_addr = {read_channel[IDX_W-1:0], read_parity};
+  wire    [ ADDR_W-1:0] clear_even = {clear_channel[IDX_W-1:0], 1'b0};
+  wire    [ ADDR_W-1:0] clear_odd = {clear_channel[IDX_W-1:0], 1'b1};
 
   // Round-robin grant, starting after the lane served last
   always @(*) begin
