@@ -101,7 +101,7 @@ export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/grt_repair.tcl
 
 # Bound on the spread of the Gray-coded FIFO pointers (one core period, ps)
 ifeq ($(DESIGN_NAME),cpg_fe)
-export GRAY_SKEW_MAX = 2780
+export GRAY_SKEW_MAX = 2777.8
 endif
 
 # Sign-off of both corners after the final report

@@ -1,13 +1,26 @@
 # Cooperstown-GNSS constraints for the builds and their units (times in ps)
 
-set core_period 2780
-set fe_period 24440
+set core_period 2777.8
+set fe_period 24437.9
 
-# Port budgets as shares of the port's own clock period
-set input_max_share 0.30
-set output_max_share 0.30
+# Port budgets
+# A path between units must fit in one period, with 10% left for the wire
+# between the unit tops and the clock offset between their trees. A unit keeps
+# 30% of the period from a register to an output and 45% from an input to a
+# register. A ready that follows its valid straight through a unit gets 15%
+# from input to output, so a register path out of one unit, through such a
+# unit and back takes 30 + 15 + 45 = 90%. The maxima are the neighbours' shares
+# and add up to 125% of the period.
+set input_max_share 0.55
+set output_max_share 0.70
+set through_share 0.15
+
+# Hold between units
+# Inputs assume that a neighbour's output changes no earlier than 20 ps after
+# the clock. Outputs are held 50 ps (a negative minimum output delay), which
+# leaves 30 ps for a neighbour whose tree reaches its flops later than ours.
 set input_min 20
-set output_min 0
+set output_hold 50
 
 # Clocks
 create_clock -name clk -period $core_period [get_ports clk]
@@ -63,7 +76,15 @@ foreach port $fe_outputs {
 set_input_delay -clock $core_port_clock -max [expr {$input_max_share * $core_period}] $core_inputs
 set_input_delay -clock $core_port_clock -min $input_min $core_inputs
 set_output_delay -clock $core_port_clock -max [expr {$output_max_share * $core_period}] $core_outputs
-set_output_delay -clock $core_port_clock -min $output_min $core_outputs
+set_output_delay -clock $core_port_clock -min [expr {-$output_hold}] $core_outputs
+
+# A path from input to output would otherwise get 1 - 0.55 - 0.70 of a period.
+# A maximum delay counts the input and output delays of its ports, so it is
+# given as the sum of the three shares.
+set through_max [expr {($input_max_share + $output_max_share + $through_share) * $core_period}]
+if {[llength $core_inputs] > 0 && [llength $core_outputs] > 0} {
+  set_max_delay -from $core_inputs -to $core_outputs $through_max
+}
 
 if {[llength $fe_clock_port] > 0} {
   if {[llength $fe_inputs] > 0} {
@@ -72,7 +93,7 @@ if {[llength $fe_clock_port] > 0} {
   }
   if {[llength $fe_outputs] > 0} {
     set_output_delay -clock $fe_port_clock -max [expr {$output_max_share * $fe_period}] $fe_outputs
-    set_output_delay -clock $fe_port_clock -min $output_min $fe_outputs
+    set_output_delay -clock $fe_port_clock -min [expr {-$output_hold}] $fe_outputs
   }
 }
 
@@ -81,14 +102,41 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_input
 set_load 2 [all_outputs]
 
 # Clock crossings
-# Every path between clk and fe_clk passes the synchronizer or the dual-clock
-# FIFO wrapper, so the clocks are declared asynchronous. We tried a bound of one
-# core period on these paths instead, but synthesis then gave each fe-side
-# synchronizer flop one required time for both clocks and missed on its reset
-# input. The Gray-coded FIFO pointers therefore carry no skew bound here, and
-# their spread must be checked in the routed layout.
+# Every register path between clk and fe_clk is bounded by one core period of
+# data path alone, and its hold is not checked, because the clocks have no
+# fixed phase and each crossing takes a new value at whichever edge first sees
+# it. One core period is one period of the capturing clock into clk and less
+# than that into fe_clk. It is needed by
+# - the Gray pointers of u_fifo and u_event_fifo, which may step on every core
+#   edge,
+# - the FIFO storage, which the core reads two edges after the write pointer
+#   has passed its synchronizer,
+# - the PPS target, width and late flag of u_pps, taken once the toggle has
+#   passed u_req_sync or u_done_sync,
+# - the bits and toggles through u_ack_sync, u_req_sync, u_done_sync,
+#   u_enable_sync, u_capturing_sync and the FIFOs' peer and pong
+#   synchronizers, and the Gray-coded drop count through u_dropped_sync.
+# The clocks are named pair by pair, because the layout deletes the virtual
+# ones.
+#
+# Synthesis gives a pin one required time for all its paths, so there a bound
+# into fe_clk would also fall on the fe_rst_n path into the same synchronizer
+# flops. Synthesis bounds that direction by one fe period, and the layout,
+# which times each path on its own, by one core period.
+set into_fe_bound $fe_period
+if {[info exists ::env(CPG_IO_CLOCKS)] && $::env(CPG_IO_CLOCKS) == 1} {
+  set into_fe_bound $core_period
+}
 if {[llength $fe_clock_port] > 0} {
-  set_clock_groups -asynchronous -group [get_clocks $core_group] -group [get_clocks $fe_group]
+  foreach {launch capture bound} [list $core_group $fe_group $into_fe_bound \
+      $fe_group $core_group $core_period] {
+    foreach from $launch {
+      foreach to $capture {
+        set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $bound
+        set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+      }
+    }
+  }
 }
 
 # Asynchronous inputs

@@ -1,12 +1,10 @@
 # Spread of the Gray-coded pointers at their synchronizers
-# The clocks are asynchronous in the constraints, so these paths carry no
-# check. We take the clock groups back, time each bit from its Gray register
-# to the first flop of its synchronizer, and compare the spread of the bits of
-# one pointer (data arrival less capture clock arrival) with the bound. Run it
-# last, because the constraints stay changed.
+# The constraints bound each bit's data path by a maximum delay. This check
+# also counts the clock arrivals: we time each bit from its Gray register to
+# the first flop of its synchronizer and compare the spread of the bits of one
+# pointer (data arrival less capture clock arrival) with the bound.
 
 proc gray_skew_report {report bound} {
-  unset_clock_groups -asynchronous -all
   set sources [get_cells -hierarchical *gray_reg*]
   set syncs [get_cells -hierarchical *_sync.chain_reg\[*]
   set ends {}

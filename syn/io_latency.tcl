@@ -65,6 +65,26 @@ proc cpg_io_reference {} {
     foreach command $commands {
       eval $command
     }
+
+    # Bounds from input to output
+    # A maximum delay counts the input delay from the reference pin's clock
+    # arrival, which no capture clock takes back at the output, so each bound
+    # between ports grows by that arrival at the flow corner.
+    set arrival [get_property [get_pins $pin] arrival_max_rise]
+    set command ""
+    foreach line [expr {$real eq "clk" ? $lines : {}}] {
+      append command $line "\n"
+      if {![info complete $command]} {
+        continue
+      }
+      if {[string match "set_max_delay*" $command] && [string first "get_clocks" $command] < 0 && \
+          [regexp {^set_max_delay(.*\s)(-?[0-9.]+)\s*$} $command -> points bound]} {
+        regsub -all {\\\n} $points " " points
+        eval "set_max_delay -reset_path $points [expr {$bound + $arrival}]"
+        lappend moved through [format %.1f $arrival]
+      }
+      set command ""
+    }
     lappend moved $virtual $pin [llength $commands]
   }
   return $moved

@@ -92,6 +92,10 @@ def unit_line(out, unit, gray):
     if int(total) == 0:
         raise Missing("%s: no cells counted" % signoff_path)
     fields.update(hold_buffers=int(hold), hold_share="%.1f%%" % (100.0 * int(hold) / int(total)))
+    for corner in CORNERS:
+        match = re.search(r"^port_hold %s inputs (\S+) outputs (\S+)$" % corner, signoff, re.M)
+        if match:
+            fields["%s_port_hold" % corner] = "%s/%s" % match.groups()
     unrouted = int(figure(r"^unrouted_nets ([0-9]+)$", signoff, signoff_path))
     fields["unrouted"] = unrouted
     if unrouted:
@@ -99,13 +103,21 @@ def unit_line(out, unit, gray):
 
     # Anything else in the report is a finding of the port delay check
     known = re.compile(r"^(corner |limit |virtual_clocks |port_reference |cells |macro_hold_checks |unrouted_nets |gray_skew|"
-                       r"clock_skew |hold_buffers |\s*$)")
+                       r"clock_skew |hold_buffers |crossing |port_hold |\s*$)")
     findings = [line for line in signoff.splitlines() if not known.match(line)]
     fields["port_findings"] = len(findings)
     if findings:
         failures.append("port delays: %s" % findings[0].strip())
 
     if gray:
+        for source, target in (("clk", "fe_clk"), ("fe_clk", "clk")):
+            ends, slack = figure(r"^crossing %s %s ends ([0-9]+) worst_slack (\S+)$" % (source, target),
+                                 signoff, signoff_path)
+            fields["crossing_%s_%s" % (source, target)] = "%s/%s" % (slack, ends)
+            if int(ends) == 0 or slack == "none":
+                failures.append("no bounded path from %s to %s" % (source, target))
+            elif float(slack) < 0:
+                failures.append("crossing %s to %s slack %s" % (source, target, slack))
         pointers, worst, bound = figure(r"^gray_skew_pointers ([0-9]+) worst %s bound %s$" %
                                         (NUMBER, NUMBER), signoff, signoff_path)
         fields["gray_skew"] = "%s/%s" % (worst, bound)

@@ -167,6 +167,44 @@ close $channel
 # Ports lacking a minimum or maximum delay
 check_setup -verbose -no_input_delay -no_output_delay >> $report
 
+# Hold at the ports, each corner, for the budgets between units
+set channel [open $report a]
+foreach corner $::env(CORNERS) {
+  set figures {}
+  foreach {side points} [list inputs [list -from [all_inputs -no_clocks]] outputs [list -to [all_outputs]]] {
+    set worst ""
+    foreach end [find_timing_paths {*}$points -path_delay min -corner $corner -group_path_count 1 \
+        -endpoint_path_count 1] {
+      set slack [get_property $end slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    lappend figures $side [expr {$worst eq "" ? "none" : [format %.1f $worst]}]
+  }
+  puts $channel "port_hold $corner $figures"
+}
+close $channel
+
+# Bounded paths between the clock domains, each way, at the flow corner
+if {[llength [get_clocks -quiet fe_clk]] > 0} {
+  set channel [open $report a]
+  foreach {from to} {clk fe_clk fe_clk clk} {
+    set ends [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
+      -group_path_count 100000 -endpoint_path_count 1]
+    set worst ""
+    foreach end $ends {
+      set slack [get_property $end slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    puts $channel [format "crossing %s %s ends %d worst_slack %s" $from $to [llength $ends] \
+      [expr {$worst eq "" ? "none" : [format %.1f $worst]}]]
+  }
+  close $channel
+}
+
 # Spread of the Gray-coded pointers of each dual-clock FIFO, where there is one
 if {[info exists ::env(GRAY_SKEW_MAX)]} {
   source [file join [file dirname [info script]] gray_skew.tcl]
