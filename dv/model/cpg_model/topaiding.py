@@ -947,8 +947,9 @@ def measurement_cases(model, records_path, first_epoch):
         expected[epoch] = Expected(epoch=epoch, count=spec.epoch_start + epoch * spec.epoch_period)
         epoch += 1
     for channel, runs in model.runs.items():
+        # the latest lstat word may come from an earlier run of the channel
+        statuses = [status for run in runs for status in run.loop.statuses]
         for run in runs:
-            statuses = run.loop.statuses
             for snap in run.tracked.snapshots:
                 if snap.epoch not in expected:
                     continue

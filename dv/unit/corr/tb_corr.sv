@@ -83,6 +83,8 @@ module tb_corr;
   wire [                      NL-1:0] lane_done_valid;
   wire [         NL*`CPG_BLOCK_W-1:0] lane_done_block;
   wire [                     NCH-1:0] chan_running;
+  wire [     `CPG_MAX_CH*`CPG_RUN_W-1:0] chan_run;
+  wire [     `CPG_MAX_CH*`CPG_SEQ_W-1:0] chan_cmd_seq;
 
   cpg_corr #(
       .L5_EN(L5_EN)
@@ -152,7 +154,9 @@ module tb_corr;
       .snap_data         (snap_data),
       .lane_done_valid   (lane_done_valid),
       .lane_done_block   (lane_done_block),
-      .chan_running      (chan_running)
+      .chan_running      (chan_running),
+      .chan_run          (chan_run),
+      .chan_cmd_seq      (chan_cmd_seq)
   );
 
   // ---------------------------------------------------------------------------
