@@ -87,8 +87,13 @@ module cpg_loop_intake #(
 
   reg [2:0] state_reg;
 
-  // Lane choice, round-robin over lanes whose channel has no record waiting
+  // Lane choice, round-robin over lanes whose channel has no record waiting.
+  // The interlock is looked up a cycle ahead and registered per lane, so no
+  // dump field reaches dump_ready in the same cycle. A lane is granted only if
+  // its dump was offered, not taken and clear in the previous cycle. That
+  // look-up counts a record being handed over, the only event that sets pending.
   reg [NL-1:0] lane_pending;
+  reg [NL-1:0] cleared_reg;
   reg [NL-1:0] grant;
   reg [1:0] pointer_reg;
   reg [1:0] lane;
@@ -97,23 +102,34 @@ module cpg_loop_intake #(
   reg [`CPG_DUMP_W-1:0] lane_dump;
   // verilator lint_on UNUSEDSIGNAL
   reg [CW-1:0] lane_channel;
+  reg [CW-1:0] channel_reg;
+  wire handover = record_valid && record_ready;
   integer k;
 
   always @(*) begin
     for (k = 0; k < NL; k = k + 1) begin
       lane_dump = dump_data[k*`CPG_DUMP_W+:`CPG_DUMP_W];
       lane_channel = lane_dump[`CPG_DUMP_CHANNEL];
-      lane_pending[k] = (lane_channel < NUM_CH) && pending[lane_channel[IDX_W-1:0]];
+      lane_pending[k] = (lane_channel < NUM_CH) &&
+          (pending[lane_channel[IDX_W-1:0]] || (handover && lane_channel == channel_reg));
     end
     grant = {NL{1'b0}};
     for (k = 1; k <= NL; k = k + 1) begin
       lane = pointer_reg + k[1:0];
-      if (dump_valid[lane] && !lane_pending[lane] && grant == {NL{1'b0}}) begin
+      if (dump_valid[lane] && cleared_reg[lane] && grant == {NL{1'b0}}) begin
         grant[lane] = 1'b1;
       end
     end
     if (!rst_n || state_reg != ST_IDLE) begin
       grant = {NL{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cleared_reg <= {NL{1'b0}};
+    end else begin
+      cleared_reg <= dump_valid & ~grant & ~lane_pending;
     end
   end
 
@@ -136,7 +152,6 @@ module cpg_loop_intake #(
 
   // Dump fields
   reg [`CPG_DUMP_ACC_W-1:0] sums_reg;
-  reg [CW-1:0] channel_reg;
   reg [`CPG_RUN_W-1:0] run_reg;
   reg [31:0] period_reg;
   reg [`CPG_BLOCK_W-1:0] block_reg;

@@ -11,6 +11,7 @@ module cpg_loop_chk #(
     input [                  3:0] dump_valid,
     input [                  3:0] dump_ready,
     input [                  3:0] dump_pending,
+    input [    4*`CPG_DUMP_W-1:0] dump_data,
     input [                  3:0] ctab_req_valid,
     input [                  3:0] ctab_req_ready,
     input [                  3:0] ctab_rsp_valid,
@@ -74,8 +75,33 @@ module cpg_loop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (dump_ready & dump_pending) == 4'd0)
   else $error("dump taken for a channel with an integration in progress");
 
-  // Lookups: accepted only when asked, answered exactly two cycles later
+  // The interlock is looked up a cycle before the grant, so a dump is taken only
+  // if it was offered and not taken in the previous cycle, and an offer not
+  // taken is either withdrawn or kept unchanged
+  logic [3:0] dump_waiting;
+
+  always @(posedge clk) dump_waiting <= rst_n ? dump_valid & ~dump_ready : 4'd0;
+
   genvar lane;
+  generate
+    for (lane = 0; lane < 4; lane++) begin : g_dump
+      wire  [`CPG_DUMP_W-1:0] offered = dump_data[lane*`CPG_DUMP_W+:`CPG_DUMP_W];
+      logic [`CPG_DUMP_W-1:0] offered_last;
+
+      always @(posedge clk) offered_last <= offered;
+
+      dump_offered_before :
+      assert property (@(posedge clk) disable iff (!rst_n) dump_ready[lane] |-> dump_waiting[lane])
+      else $error("dump taken on lane %0d in the cycle it was first offered", lane);
+
+      dump_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          dump_waiting[lane] && dump_valid[lane] |-> offered == offered_last)
+      else $error("dump on lane %0d changed while offered", lane);
+    end
+  endgenerate
+
+  // Lookups: accepted only when asked, answered exactly two cycles later
   generate
     for (lane = 0; lane < 4; lane++) begin : g_lane
       ctab_ready_valid :
@@ -282,6 +308,7 @@ bind cpg_loop cpg_loop_chk #(
     .dump_valid    (dump_valid),
     .dump_ready    (dump_ready),
     .dump_pending  (u_intake.lane_pending),
+    .dump_data     (dump_data),
     .ctab_req_valid(ctab_req_valid),
     .ctab_req_ready(ctab_req_ready),
     .ctab_rsp_valid(ctab_rsp_valid),
