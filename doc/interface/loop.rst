@@ -38,17 +38,21 @@ therefore sees the results of all earlier integrations of that channel, and the
 order of events per channel is exactly the order of its dumps. Dumps of other
 channels flow past.
 
-The intake stage takes a good dump in 22 to 27 cycles (27 when the dump is
-wiped and closes an integration) and any other dump in 2 cycles. The
-integration stage takes 48 cycles per integration, and a queue of two
-integrations sits between the stages. The unit therefore sustains one dump per
-64 cycles from any mix of channels and integration lengths. Dumps of one channel
-are a code period apart, far longer than the 76 cycles a dump needs to pass both
-stages. The aiding word and the record add no cycle to either stage. The word is
-asked for in the integration's second cycle and answered in its third, long
-before the filters need it, and the record leaves in the cycle of the status
-word. The record FIFO takes a record in any cycle, so the record path never
-holds up the integration stage.
+The intake stage takes a good dump in 22 to 27 cycles (27 when the dump is wiped
+and closes an integration) and any other dump in 2 cycles. It looks up the
+interlock of every offered dump a cycle ahead, so a dump is taken at the
+earliest in the cycle after it is first offered. A dump offered while the stage
+is busy has been looked up by the time the stage is free, so only a dump offered
+to an idle stage waits that cycle. The integration stage takes 48 cycles per
+integration, and a queue of two integrations sits between the stages. The unit
+therefore sustains one dump per 64 cycles from any mix of channels and
+integration lengths. Dumps of one channel are a code period apart, far longer
+than the 77 cycles a dump needs from its offer to pass both stages. The aiding
+word and the record add no cycle to either stage. The word is asked for in the
+integration's second cycle and answered in its third, long before the filters
+need it, and the record leaves in the cycle of the status word. The record FIFO
+takes a record in any cycle, so the record path never holds up the integration
+stage.
 
 Ports
 -----
