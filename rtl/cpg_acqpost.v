@@ -176,6 +176,11 @@ module cpg_acqpost #(
   reg [1:0] map_written_reg;
   reg irq_done_reg;
 
+  // beats into the output slice
+  wire beat_valid;
+  wire beat_ready;
+  wire [127:0] beat_data;
+
   wire writer_build = (w_state_reg == W_BUILD);
   wire writer_port = (w_state_reg == W_REC_READ);
   // A slot sees its grant or done pulse one cycle late, so it is not taken
@@ -284,7 +289,7 @@ module cpg_acqpost #(
           end
         end
         W_MAP_DATA: begin
-          if (wr_data_valid && wr_data_ready) begin
+          if (beat_valid && beat_ready) begin
             w_count_reg <= w_count_reg + 1'b1;
             if (w_count_reg == `CPG_ACQ_MAP_BEATS - 1) begin
               w_state_reg <= W_MAP_DONE;
@@ -335,7 +340,7 @@ module cpg_acqpost #(
           w_state_reg <= W_REC_DATA;
         end
         W_REC_DATA: begin
-          if (wr_data_ready) begin
+          if (beat_ready) begin
             w_beat_reg  <= w_beat_reg + 1'b1;
             w_state_reg <= (w_beat_reg == 3'd7) ? W_REC_DONE : W_REC_READ;
           end
@@ -357,11 +362,49 @@ module cpg_acqpost #(
   assign wr_req_ring = (w_state_reg == W_MAP_REQ) ? (`CPG_RING_ACQ_MAP0 + {7'd0, w_slot_reg}) :
       `CPG_RING_ACQ_RESULT;
   assign wr_req_beats = (w_state_reg == W_MAP_REQ) ? `CPG_ACQ_MAP_BEATS : `CPG_ACQ_RESULT_BEATS;
-  assign wr_data_valid = (w_state_reg == W_MAP_DATA) ? map_beat_valid[w_slot_reg] :
+  assign beat_valid = (w_state_reg == W_MAP_DATA) ? map_beat_valid[w_slot_reg] :
       (w_state_reg == W_REC_DATA);
-  assign wr_data = (w_state_reg == W_MAP_DATA) ? map_beat_data[w_slot_reg*128+:128] : w_data_reg;
-  assign map_beat_ready = {2{(w_state_reg == W_MAP_DATA) && wr_data_ready}} &
+  assign beat_data = (w_state_reg == W_MAP_DATA) ? map_beat_data[w_slot_reg*128+:128] : w_data_reg;
+  assign map_beat_ready = {2{(w_state_reg == W_MAP_DATA) && beat_ready}} &
       {w_slot_reg, !w_slot_reg};
+
+  // ---------------------------------------------------------------------------
+  // write data slice
+  // ---------------------------------------------------------------------------
+  // The bus sees the write data straight from registers. A beat that arrives
+  // while the output is stalled waits in the skid register, and the writer is
+  // held off by that register alone, so wr_data_ready reaches no slot.
+  reg slice_valid_reg;
+  reg [127:0] slice_data_reg;
+  reg skid_valid_reg;
+  reg [127:0] skid_data_reg;
+
+  wire slice_open = !slice_valid_reg || wr_data_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slice_valid_reg <= 1'b0;
+      skid_valid_reg  <= 1'b0;
+    end else if (slice_open) begin
+      slice_valid_reg <= skid_valid_reg || beat_valid;
+      skid_valid_reg  <= 1'b0;
+    end else if (beat_valid && beat_ready) begin
+      skid_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slice_open) begin
+      slice_data_reg <= skid_valid_reg ? skid_data_reg : beat_data;
+    end
+    if (beat_ready) begin
+      skid_data_reg <= beat_data;
+    end
+  end
+
+  assign beat_ready    = !skid_valid_reg;
+  assign wr_data_valid = slice_valid_reg;
+  assign wr_data       = slice_data_reg;
 
   // ---------------------------------------------------------------------------
   // handover lookups
