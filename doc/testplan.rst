@@ -1120,6 +1120,12 @@ registers, one per group of macro rows, and the bound checker asserts in
 every cycle after reset that all of them are equal. A copy that was made to
 count by two fails ``acq_l1_basic`` on that assertion.
 
+Maps and records leave ``cpg_acqpost`` through a register slice with a skid
+register, so the bus sees write data straight from flops. The bound checker
+counts the beats that the slice takes and sends, and asserts that the count
+always equals the beats it holds, that a stalled beat stays as it is, and that
+each beat goes out next in the order it was taken.
+
 Acquisition searches ended by the stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

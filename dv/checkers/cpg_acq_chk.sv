@@ -35,9 +35,16 @@ module cpg_acq_chk #(
     input        wr_req_accept,
     input [ 7:0] wr_req_ring,
     input [13:0] wr_req_beats,
-    input        wr_data_valid,
-    input        wr_data_ready,
-    input        wr_done_valid,
+    input         wr_data_valid,
+    input         wr_data_ready,
+    input [127:0] wr_data,
+    input         wr_done_valid,
+
+    input         beat_valid,
+    input         beat_ready,
+    input [127:0] beat_data,
+    input         skid_valid,
+    input [127:0] skid_data,
 
     input [SAMP_COPIES*15-1:0] samp_rd_addr
 );
@@ -97,6 +104,34 @@ module cpg_acq_chk #(
 
   assert property (@(posedge clk) disable iff (!rst_n) wr_data_valid |-> beats_owed > 0)
   else $error("write beat with no record reserved");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable(wr_data))
+  else $error("write beat changed before it was taken");
+
+  // write data slice: every beat in goes out once, in order
+  int slice_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slice_held <= 0;
+    end else begin
+      slice_held <= slice_held + int'(beat_valid && beat_ready) -
+          int'(wr_data_valid && wr_data_ready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_held == int'(wr_data_valid) + int'(skid_valid))
+  else $error("write data slice lost or repeated a beat");
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> wr_data_valid)
+  else $error("write data skid register holds a beat behind an empty output");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_valid && wr_data_ready |=> wr_data_valid && (wr_data == $past(skid_data)))
+  else $error("write data skid beat not sent next");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_ready && (!wr_data_valid || wr_data_ready) |=>
+      wr_data_valid && (wr_data == $past(beat_data)))
+  else $error("write beat not sent on the cycle after it was taken");
 
   // one response per register request and per handover lookup
   int mf_open;
@@ -171,6 +206,12 @@ bind cpg_acq cpg_acq_chk #(
     .wr_req_beats      (wr_req_beats),
     .wr_data_valid     (wr_data_valid),
     .wr_data_ready     (wr_data_ready),
+    .wr_data           (wr_data),
     .wr_done_valid     (wr_done_valid),
+    .beat_valid        (u_post.beat_valid),
+    .beat_ready        (u_post.beat_ready),
+    .beat_data         (u_post.beat_data),
+    .skid_valid        (u_post.skid_valid_reg),
+    .skid_data         (u_post.skid_data_reg),
     .samp_rd_addr      (u_mf.samp_rd_addr)
 );
