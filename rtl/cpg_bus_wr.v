@@ -113,7 +113,6 @@ module cpg_bus_wr (
   // The other queues are flow-controlled by their ready outputs alone.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        2:0] order_count;
-  wire [        1:0] wbuf_count;
   wire [        2:0] track_count;
   wire               commit_ready;
   wire [        2:0] commit_count;
@@ -381,21 +380,49 @@ module cpg_bus_wr (
     end
   end
 
-  cpg_fifo_sync #(
-      .WIDTH  (DW + 1),
-      .DEPTH  (2),
-      .COUNT_W(2)
-  ) u_wbuf (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(w_push),
-      .s_ready(w_buffer_ready),
-      .s_data ({w_end, w_beat}),
-      .m_valid(w_valid),
-      .m_ready(w_ready),
-      .m_data ({w_last, w_data}),
-      .count  (wbuf_count)
-  );
+  // W output register and skid register
+  // The AXI outputs come straight from flops, and the ready to the clients
+  // depends only on the skid register, never on w_ready. The pair holds two
+  // beats and passes them on with the timing of a two-entry FIFO.
+  reg           w_valid_reg;
+  reg           w_last_reg;
+  reg  [DW-1:0] w_data_reg;
+  reg           skid_valid_reg;
+  reg           skid_last_reg;
+  reg  [DW-1:0] skid_data_reg;
+
+  wire          w_free = ~w_valid_reg | w_ready;
+
+  assign w_buffer_ready = ~skid_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_reg    <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else if (w_free) begin
+      w_valid_reg    <= skid_valid_reg | w_push;
+      skid_valid_reg <= 1'b0;
+    end else if (w_push) begin
+      skid_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_free && skid_valid_reg) begin
+      w_last_reg <= skid_last_reg;
+      w_data_reg <= skid_data_reg;
+    end else if (w_free && w_push) begin
+      w_last_reg <= w_end;
+      w_data_reg <= w_beat;
+    end else if (w_push) begin
+      skid_last_reg <= w_end;
+      skid_data_reg <= w_beat;
+    end
+  end
+
+  assign w_valid = w_valid_reg;
+  assign w_last  = w_last_reg;
+  assign w_data  = w_data_reg;
 
   // responses in burst order
   cpg_fifo_sync #(

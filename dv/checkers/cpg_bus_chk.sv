@@ -504,8 +504,16 @@ module cpg_bus_wr_chk (
     input                                           w_valid,
     input                                           w_ready,
     input                                           w_last,
+    input [                    `CPG_AXI_DATA_W-1:0] w_data,
     input                                           b_valid,
     input [                                    1:0] b_resp,
+
+    // write buffer input and skid register
+    input                       buffer_push,
+    input                       buffer_ready,
+    input                       buffer_last,
+    input [`CPG_AXI_DATA_W-1:0] buffer_data,
+    input                       skid_valid,
 
     // record state: beats still to cut, bursts loaded and answered, commits
     input [                `CPG_NUM_WR_CLIENTS-1:0] active,
@@ -594,6 +602,55 @@ module cpg_bus_wr_chk (
       if (op_valid && op_ready && op_commit) rec_open[commit_client] <= 1'b0;
     end
   end
+
+  // Beats pushed into the write buffer and not yet taken on W, oldest first
+  logic [`CPG_AXI_DATA_W:0] buffered     [$];
+  int                       buffer_level;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buffered.delete();
+      buffer_level = 0;
+    end else begin
+      if (w_valid && w_ready) begin
+        buffer_in_order :
+        assert (buffered.size() > 0 && buffered[0] == {w_last, w_data})
+        else $error("W beat %h last %0d not the oldest beat in the write buffer", w_data, w_last);
+        if (buffered.size() > 0) void'(buffered.pop_front());
+      end
+      if (buffer_push) buffered.push_back({buffer_last, buffer_data});
+      buffer_level = buffered.size();
+    end
+  end
+
+  // The output and skid registers behave as a two-entry FIFO, so W is valid
+  // exactly when a beat is held and the clients are served while one is free.
+  buffer_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid == (buffer_level > 0) && buffer_ready == (buffer_level < 2))
+  else
+    $error(
+        "write buffer with %0d beats shows valid %0d, ready %0d",
+        buffer_level,
+        w_valid,
+        buffer_ready
+    );
+
+  buffer_push_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_push |-> buffer_ready)
+  else $error("beat pushed into a full write buffer");
+
+  skid_behind_output :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> w_valid)
+  else $error("skid register holds a beat while W is idle");
+
+  w_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(
+      w_data
+  ) && $stable(
+      w_last
+  ))
+  else $error("W beat withdrawn or changed before WREADY");
 
   commit_after_every_response :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -690,8 +747,14 @@ bind cpg_bus_wr cpg_bus_wr_chk u_cpg_bus_wr_chk (
     .w_valid             (w_valid),
     .w_ready             (w_ready),
     .w_last              (w_last),
+    .w_data              (w_data),
     .b_valid             (b_valid),
     .b_resp              (b_resp),
+    .buffer_push         (w_push),
+    .buffer_ready        (w_buffer_ready),
+    .buffer_last         (w_end),
+    .buffer_data         (w_beat),
+    .skid_valid          (skid_valid_reg),
     .active              (active_reg[`CPG_NUM_WR_CLIENTS-1:0]),
     .left                ({ctx_rem_reg[2], ctx_rem_reg[1], ctx_rem_reg[0]}),
     .error               (ctx_error_reg[`CPG_NUM_WR_CLIENTS-1:0]),

@@ -241,11 +241,11 @@ module cpg_bus_wr_fv #(
   wire [2:0] order_count = u_dut.u_order.count_reg;
   wire [1:0] order_rd = u_dut.u_order.rd_ptr_reg;
   wire [1:0] order_wr = u_dut.u_order.wr_ptr_reg;
-  wire [1:0] wbuf_count = u_dut.u_wbuf.count_reg;
-  wire wbuf_rd = u_dut.u_wbuf.rd_ptr_reg;
-  wire wbuf_wr = u_dut.u_wbuf.wr_ptr_reg;
-  wire [DW:0] wbuf_older = u_dut.u_wbuf.mem_reg[wbuf_rd];
-  wire [DW:0] wbuf_newer = u_dut.u_wbuf.mem_reg[!wbuf_rd];
+  wire wbuf_out = u_dut.w_valid_reg;
+  wire wbuf_skid = u_dut.skid_valid_reg;
+  wire [1:0] wbuf_count = {1'b0, wbuf_out} + {1'b0, wbuf_skid};
+  wire [DW:0] wbuf_older = {u_dut.w_last_reg, u_dut.w_data_reg};
+  wire [DW:0] wbuf_newer = {u_dut.skid_last_reg, u_dut.skid_data_reg};
   wire older_last = wbuf_count != 0 && wbuf_older[DW];
   wire newer_last = wbuf_count == 2 && wbuf_newer[DW];
   wire [2:0] ends_buffered = {2'd0, older_last} + {2'd0, newer_last};
@@ -262,7 +262,7 @@ module cpg_bus_wr_fv #(
   always @(posedge clk) begin
     if (rst_n && (CHECK_DATA || CHECK_COMMIT)) begin
       assert (order_count <= 3'd4 && order_wr == order_rd + order_count[1:0]);
-      assert (wbuf_count <= 2'd2 && wbuf_wr == (wbuf_rd ^ wbuf_count[0]));
+      if (wbuf_skid) assert (wbuf_out);
       assert (len_wr_reg == len_rd_reg + len_level_reg[2:0]);
       if (aw_hold_reg) assert (aw_valid);
       assert (track_count <= 3'd4 && track_wr == track_rd + track_count[1:0]);
