@@ -83,10 +83,11 @@ export POST_CTS_TCL           = $(SYN_DIR)/io_latency.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # Hold margin of the global route repair, in ps, for the parasitics of the
-# detailed route. The long clock branches of cpg_acqpost moved one hold path
-# by 20 ps in detailed routing, and detailed routing took up to 17 ps from the
-# macro write-data pins of cpg_corr, so those two units keep 20 ps.
-export HOLD_SLACK_MARGIN ?= $(if $(filter cpg_acqpost cpg_corr,$(DESIGN_NAME)),20,10)
+# detailed route. Detailed routing took up to 17 ps from the macro write-data
+# pins of cpg_corr, so it keeps 20 ps. The long clock branches of cpg_acqpost
+# moved its hold paths further, and with its registered write data a 20 ps
+# margin still left one BC path at -2.0 ps, so it keeps 30 ps.
+export HOLD_SLACK_MARGIN ?= $(if $(filter cpg_acqpost,$(DESIGN_NAME)),30,$(if $(filter cpg_corr,$(DESIGN_NAME)),20,10))
 
 # Fan-out and output slew limits for every step after the floorplan
 export POST_FLOORPLAN_TCL = $(SYN_DIR)/limits.tcl
