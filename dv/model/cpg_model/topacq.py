@@ -347,6 +347,29 @@ def expected_search(scenario, target, config):
     return search, result, statistic_float
 
 
+RECORD_NAMES = {0: "header", 1: "start block", 2: "settings", 3: "noise floor", 4: "bin spacing",
+                5: "rate step", 6: "saturations"}
+
+
+def record_cases(mine, seen, skip=()):
+    """Differences between the model's result record and the one read back, word by word,
+    and the record read back filled up to 32 words."""
+    cases = []
+    if len(seen) != 32:
+        cases.append(("record", "32 words", f"{len(seen)} words"))
+        seen = (seen + [0] * 32)[:32]
+    for word in range(32):
+        if word in skip or mine[word] == seen[word]:
+            continue
+        name = RECORD_NAMES.get(word, f"word {word}")
+        if 20 <= word < 28:
+            name = f"peak {word - 20} power"
+        elif word >= 28:
+            name = f"peaks {2 * (word - 28)} and {2 * (word - 28) + 1} index"
+        cases.append((name, f"{mine[word]:#010x}", f"{seen[word]:#010x}"))
+    return cases, seen
+
+
 def check_search(folder, record_path, number, slot=0, map_path=None):
     """Compare the record read from the result ring, and the map if given, with the
     model word by word. A search of a pair takes its result number from the model."""
@@ -356,20 +379,7 @@ def check_search(folder, record_path, number, slot=0, map_path=None):
     search, result, statistic_float = expected_search(scenario, target, config)
     mine = record_words(search, result, number=number, slot=slot, map_written=map_path is not None)
     seen = read_words(record_path)
-    cases = []
-    if len(seen) != 32:
-        cases.append(("record", "32 words", f"{len(seen)} words"))
-        seen = (seen + [0] * 32)[:32]
-    names = {0: "header", 1: "start block", 2: "settings", 3: "noise floor", 4: "bin spacing", 5: "rate step",
-             6: "saturations"}
-    for word in range(32):
-        if mine[word] != seen[word]:
-            name = names.get(word, f"word {word}")
-            if 20 <= word < 28:
-                name = f"peak {word - 20} power"
-            elif word >= 28:
-                name = f"peaks {2 * (word - 28)} and {2 * (word - 28) + 1} index"
-            cases.append((name, f"{mine[word]:#010x}", f"{seen[word]:#010x}"))
+    cases, seen = record_cases(mine, seen)
     if map_path is not None:
         cases += compare_map(result.cells, read_words(map_path))
     power, hypothesis, bin_index, rate = result.peaks[0]

@@ -6,14 +6,14 @@ import sys
 
 from .acq import Search, SearchResult, record_words
 from .acqcase import make_case
-from .topacq import SEARCHES, load_code, prediction_ring, read_words, slot_target, slot_words, target_words
+from .topacq import (SEARCHES, load_code, prediction_ring, read_words, record_cases, slot_target, slot_words,
+                     target_words)
 from .topcase import Script
 
 # Searches of each build as (case, slot). In the L1/L5 build the L5 search on
 # slot 0 and the L1 search on slot 1 sample at once, so one reset ends both.
 CASES = {"l1": (("l1", 0),), "l1l5": (("l5", 0), ("l1", 1))}
 TIME_BREAK = 5
-NAMES = {0: "header", 1: "start block", 2: "settings", 3: "noise floor", 4: "bin spacing", 5: "rate step"}
 
 
 def write_cases(build, folder):
@@ -59,19 +59,8 @@ def check_record(folder, record_path, slot, number):
     empty = SearchResult(floor=0, peaks=[(0, 0, 0, 0)] * 8, cells=None, mf_saturations=0, cell_saturations=0)
     mine = record_words(Search(target, config), empty, number=number, slot=slot, status=TIME_BREAK)
     seen = read_words(record_path)
-    cases = []
-    if len(seen) != 32:
-        cases.append(("record", "32 words", f"{len(seen)} words"))
-        seen = (seen + [0] * 32)[:32]
-    for word in range(32):
-        if word == 6 or mine[word] == seen[word]:
-            continue
-        name = NAMES.get(word, f"word {word}")
-        if 20 <= word < 28:
-            name = f"peak {word - 20} power"
-        elif word >= 28:
-            name = f"peaks {2 * (word - 28)} and {2 * (word - 28) + 1} index"
-        cases.append((name, f"{mine[word]:#010x}", f"{seen[word]:#010x}"))
+    # the saturation count depends on where the reset falls
+    cases, seen = record_cases(mine, seen, skip=(6,))
     print(f"check: {case} search on slot {slot}, record {number}, status {(seen[0] >> 16) & 15} "
           f"(TIME_BREAK is {TIME_BREAK})")
     for name, expected, got in cases:
