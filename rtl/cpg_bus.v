@@ -405,32 +405,21 @@ module cpg_bus #(
       .b_resp       (m_axi_bresp)
   );
 
-  assign rd_data = {`CPG_NUM_RD_CLIENTS{rd_data_beat}};
+  assign rd_data        = {`CPG_NUM_RD_CLIENTS{rd_data_beat}};
 
-  // Valid and ready outputs are gated with the reset because the core's reset
+  // Valid and ready outputs are gated with rst_n because the core's reset
   // asserts asynchronously, and nothing may be offered or taken before the
-  // next edge clears the registers. The chip's AXI ports take the gate from a
-  // local synchronizer that asserts with rst_n and drives only these gates,
-  // so they don't wait for the end of the core's reset tree. It releases two
-  // edges after rst_n, no later than the first AXI4-Lite ready can rise.
-  wire port_rst_n;
-
-  cpg_reset_sync u_port_reset (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(port_rst_n)
-  );
-
-  assign s_axil_awready = axil_awready & port_rst_n;
-  assign s_axil_wready  = axil_wready & port_rst_n;
-  assign s_axil_bvalid  = axil_bvalid & port_rst_n;
-  assign s_axil_arready = axil_arready & port_rst_n;
-  assign s_axil_rvalid  = axil_rvalid & port_rst_n;
-  assign m_axi_awvalid  = aw_valid & port_rst_n;
-  assign m_axi_wvalid   = w_valid & port_rst_n;
-  assign m_axi_bready   = port_rst_n;
-  assign m_axi_arvalid  = ar_valid & port_rst_n;
-  assign m_axi_rready   = port_rst_n;
+  // next edge clears the registers.
+  assign s_axil_awready = axil_awready & rst_n;
+  assign s_axil_wready  = axil_wready & rst_n;
+  assign s_axil_bvalid  = axil_bvalid & rst_n;
+  assign s_axil_arready = axil_arready & rst_n;
+  assign s_axil_rvalid  = axil_rvalid & rst_n;
+  assign m_axi_awvalid  = aw_valid & rst_n;
+  assign m_axi_wvalid   = w_valid & rst_n;
+  assign m_axi_bready   = rst_n;
+  assign m_axi_arvalid  = ar_valid & rst_n;
+  assign m_axi_rready   = rst_n;
   assign skip_req_ready = skip_ready & rst_n;
 
   // fixed burst attributes

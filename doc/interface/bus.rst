@@ -539,10 +539,7 @@ sweep that takes one cycle per ring after the release. Ring-table accesses,
 ring moves and DMA requests wait until it is done, so the first access after a
 reset already sees every field at 0, and ``AWVALID``, ``WVALID`` and
 ``ARVALID`` stay low from the moment ``rst_n`` falls until the sweep is over.
-``RREADY`` and ``BREADY`` are low while ``rst_n`` is low and rise in the
-cycle after edge 1, counting edges as for the AXI4-Lite slave, which is the
-first cycle in which an AXI4-Lite ready can be high too. Memory contents are
-not touched.
+Memory contents are not touched.
 
 Ring move
 ---------

@@ -2,7 +2,6 @@
 +incdir+.
 ../../../rtl/cpg_ram_sp.v
 ../../../rtl/cpg_fifo_sync.v
-../../../rtl/cpg_reset_sync.v
 ../../../rtl/cpg_bus_axil.v
 ../../../rtl/cpg_bus_global.v
 ../../../rtl/cpg_bus_ring.v
