@@ -722,8 +722,9 @@ module tb_chan #(
     @(negedge clk);
     lstat_valid = 1'b0;
 
-    // reference judgement
-    state = want_state[ch];
+    // Reference judgement. A channel that is not built is taken as idle, because the
+    // reference arrays read out of range give X in one simulator and a random value in Verilator.
+    state = (ch < NUM_CH) ? want_state[ch] : `CPG_CH_IDLE;
     if (state == `CPG_CH_PULL_IN || state == `CPG_CH_PLL_LOCK || state == `CPG_CH_TRACKING) begin
       if (data[`CPG_LSTAT_LOST] && !data[`CPG_LSTAT_AIDED]) begin
         want_state[ch]  = `CPG_CH_LOST;
