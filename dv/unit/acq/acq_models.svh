@@ -303,15 +303,28 @@ task automatic drive_stream(input int slot);
       l1_stream_q <= 6'(value_q);
       l1_stream_ok <= ok;
     end
+    // The forks below must read no local of this task. Two streams run this
+    // task at once, and the coverage build then shares such a local between
+    // both calls, so the L5 slot would drive the L1 stream.
     if (restart_break[slot] && stream_t[slot] == restart_at[slot]) begin
-      fork
-        begin
-          if (l5) @(posedge clk);
-          time_break <= 1'b1;
-          @(posedge clk);
-          time_break <= 1'b0;
-        end
-      join_none
+      if (l5) begin
+        fork
+          begin
+            @(posedge clk);
+            time_break <= 1'b1;
+            @(posedge clk);
+            time_break <= 1'b0;
+          end
+        join_none
+      end else begin
+        fork
+          begin
+            time_break <= 1'b1;
+            @(posedge clk);
+            time_break <= 1'b0;
+          end
+        join_none
+      end
     end
     stream_t[slot]++;
     // one sample every gap cycles, or seven in every eight cycles at gap 1
