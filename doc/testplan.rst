@@ -1458,12 +1458,19 @@ writes a discriminator record of every integration.
        pairs of integrations end in consecutive blocks and their corrections
        are due at consecutive blocks, held in the two entries of the table.
        About 4 ms, 59 integrations on L1 and 120 on L5.
-     - Every record and its count, in particular ``CODE_DLL``, ``FREQ_O`` and
-       ``RATE_O`` with every correction applied once at its due block;
-       ``LATE_CORR_COUNT`` 0 and no LATE_CORR interrupt; channel, loop and
-       correlator ``STATUS``. Records from three blocks before the STOP on are
-       left out, because the STOP can meet them in the loop or not. The model
-       run must hold at least four pairs in consecutive blocks per channel.
+     - Every record up to the STOP and its count, in particular
+       ``CODE_DLL``, ``FREQ_O`` and ``RATE_O`` with every correction applied
+       once at its due block; ``LATE_CORR_COUNT`` 0 and no LATE_CORR
+       interrupt; channel, loop and correlator ``STATUS``. The STOP is
+       written in L1 block s, and ``BLOCK_L1`` must still read s after it.
+       Each channel's records in the ring must be the first n of the model's,
+       with no gap and no field that differs. They must include every record
+       whose closing dump was sent in a lane turn up to band block s - 2 (L1)
+       or 2s - 2 (L5), and none from turn s (L1) or 2s + 1 (L5) on, which
+       start after the STOP. The turns between may fall on either side of
+       it. ``RECORDS`` must equal the entries found in the ring and
+       ``RECORDS_LOST`` must be 0. The model run must hold at least four
+       pairs in consecutive blocks per channel.
    * - ``top_run_reuse_l1``
      - Channel 1 starts as run 1, writes corrections for about 4 ms and
        stops. Channel 1 and then channel 0, which has had no START since the

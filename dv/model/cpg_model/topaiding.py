@@ -27,6 +27,7 @@ REG_LOSSES = 0x0C58
 REG_MISMATCHES = 0x043C
 REG_IRQ_STATUS = 0x0010
 REG_LATE_CORR_COUNT = 0x0304
+REG_BLOCK_L1 = 0x0C40
 IRQ_WIPE_MISMATCH = 6
 MODE_FLL_PLL = 2
 
@@ -167,7 +168,7 @@ def correction_spec(name, build, seed, length_ms):
         satellites = [place_code(short_code_satellite(rng, channel, 55.0), EPOCH_COUNT,
                                  100 * SHORT_CODE[channel_band(channel)]) for channel in channels]
         milliseconds = 4
-        corner = dict(mode=MODE_FLL_PLL, short_codes=True, compare_margin=3)
+        corner = dict(mode=MODE_FLL_PLL, short_codes=True, stop_window=True)
     else:
         # channel 0 first starts after 255 STARTs, channel 1 runs, stops and
         # starts again 256 STARTs later
@@ -399,14 +400,17 @@ def make_plan(spec, scenario, start_block):
         planner.reads(last, ("chan_status", "loop_status", "lstat", "aiding", "mismatches", "losses", "irq"))
         planner.stop_all(planner.quiet(last + 1))
     elif kind == "corr_consecutive":
-        # dumps come in nearly every block, so the records from two blocks
-        # before the STOP on are left out of the comparison
+        # Dumps come in nearly every block, so the STOP meets some in the
+        # lane or the loop. BLOCK_L1 is read back after the STOPs to bound
+        # which of them the loop may still have taken (see stop_window).
         last = start + spec.counts // 2048 - 8
         planner.reads(last, ("late_corr_count", "irq_late_corr"))
         planner.reads(last, ("chan_status", "loop_status", "corr_status"))
         for channel in planner.channels():
             planner.add(last, "stop", channel, band_block(planner.band(channel), last + 3))
+        planner.add(last, "check", REG_BLOCK_L1, last, 0xFFFFFFFF)
         planner.add(last, "pause", 40000)
+        planner.reads(last, ("records_lost",))
     elif kind == "run_reuse":
         stop = planner.quiet(start + 80)
         planner.add(stop, "stop", 1, stop + 3)
@@ -637,6 +641,9 @@ class ModelRun:
         channels = [item.channel for item in self.spec.satellites]
         self.numbers = {channel: dict(run=0, seq=0, lane_run=0, lane_seq=0) for channel in channels}
         self.mode = self.spec.corner.get("mode", MODE_PLL)
+        # With a stop window the loops run on to the lane's last block, so
+        # the model holds every record the design may write before the STOP.
+        self.loop_past_stop = bool(self.spec.corner.get("stop_window"))
         late = self.spec.corner.get("late_start", ())
         for index, item in enumerate(self.spec.satellites):
             if item.channel in late:
@@ -715,8 +722,9 @@ class ModelRun:
             self.command(channel, False, True)
             run = self.current(channel)
             if run is not None:
-                run.loop.active = False
-                run.loop.clear_word()
+                if not self.loop_past_stop:
+                    run.loop.active = False
+                    run.loop.clear_word()
                 run.control.state = STATE_IDLE
                 run.control.reason = 1
                 if run.end_block is None:
@@ -889,6 +897,39 @@ def compare_disc(model_records, entries):
                     cases.append((f"channel {channel} run {mine.run} block {mine.block}", name,
                                   hex(int(getattr(mine, name))), hex(int(getattr(theirs, name)))))
     return cases
+
+
+def dump_turn(record, band):
+    """The lane turn that sent the record's closing dump."""
+    return (record.count // scale_of(band) + 31) >> 10
+
+
+def stop_window(model, records, entries):
+    """The model's records each channel's ring entries must match, given how many were seen.
+
+    The STOP reaches the loop while L1 block s is current, and the loop takes
+    no dump after it, so a channel's records are the first n of the model's.
+    We require every record from lane turns up to band(s) - 2, which end
+    before block band(s) - 1 is complete, and refuse those from turns that
+    start after block s. Records of the turns between may be there or not.
+    """
+    stop = max(block for block, step in model.steps if step[0] == "stop")
+    band_of = {item.channel: item.band for item in model.spec.satellites}
+    seen = {}
+    for entry, _ in entries:
+        channel = DiscRecord.unpack(entry).channel
+        seen[channel] = seen.get(channel, 0) + 1
+    wanted = []
+    for channel, band in band_of.items():
+        mine = [record for record in records if record.channel == channel]
+        turns = [dump_turn(record, band) for record in mine]
+        required = sum(1 for turn in turns if turn <= band_block(band, stop) - 2)
+        allowed = sum(1 for turn in turns if turn < band_block(band, stop + 1) - 1)
+        number = min(max(seen.get(channel, 0), required), allowed)
+        print(f"check: channel {channel} STOP in L1 block {stop}, {required} to {allowed} records, "
+              f"{seen.get(channel, 0)} seen, last seen from turn {turns[number - 1] if number else None}")
+        wanted += mine[:number]
+    return wanted
 
 
 def truth_count_cases(spec, scenario, model_records):
@@ -1082,16 +1123,8 @@ def check(folder, start_block, disc_path, meas_path, regs_path, first_epoch):
     model.simulate()
     records = model.records()
     entries = read_disc_records(disc_path)
-    margin = model.spec.corner.get("compare_margin")
-    if margin is not None:
-        # records near the STOP may or may not meet it in the loop
-        stop = max(block for block, step in model.steps if step[0] == "stop")
-        band_of = {item.channel: item.band for item in model.spec.satellites}
-
-        def kept(record):
-            return record.block < band_block(band_of[record.channel], stop) - margin
-        records = [record for record in records if kept(record)]
-        entries = [(entry, unknown) for entry, unknown in entries if kept(DiscRecord.unpack(entry))]
+    if model.spec.corner.get("stop_window"):
+        records = stop_window(model, records, entries)
     cases = compare_disc(records, entries)
     cases += truth_count_cases(model.spec, model.scenario, records)
     cases += register_cases(model, regs_path)
