@@ -517,6 +517,104 @@ def case_offset_epoch_corrections_l5():
     return case, corners
 
 
+def late_correction(case, replacement):
+    """A correction written after the lookup of its due block, with or without a replacement.
+
+    An on-time entry of the same parity is applied first, so the table still holds
+    an applied entry at the lookup of the late one's due block b. replacement is
+    None (no replacement), "before" (the next entry of that parity, due b + 2, is
+    written before the lookup of b + 2) or "after" (written after it). An on-time
+    entry of the other parity sits between them.
+    """
+    start = case.first_block
+    run = case.schedule.run
+    due = start + 5
+    scale = 2 if case.target.band == BAND_L1 else 1
+    case.schedule.corrections = [
+        Correction(seq=1, run=run, block=due - 2, dfreq=3 << 40, drate=-(5 << 24), dcode=2100,
+                   visible_block=due - 3),
+        Correction(seq=2, run=run, block=due, dfreq=-(7 << 39), drate=9 << 26, dcode=-3300,
+                   visible_block=due + 1),
+        Correction(seq=3, run=run, block=due + 1, dfreq=5 << 38, drate=-(3 << 25), dcode=700,
+                   visible_block=due),
+    ]
+    if replacement is not None:
+        case.schedule.corrections.append(
+            Correction(seq=4, run=run, block=due + 2, dfreq=11 << 37, drate=-(1 << 27), dcode=-950,
+                       visible_block=due + 2 if replacement == "before" else due + 3))
+    # measurement epochs at b, b + 2 and b + 4, so their snapshots carry the flags
+    case.epochs = [(60 + number, scale * (BLOCK * (due + 2 * number) + 200 + 100 * number))
+                   for number in range(3)]
+    first, late, other = case.schedule.corrections[:3]
+    if replacement is None:
+        return [("ignored", due), ("exact", due + 2, late), ("late", {due + 2}),
+                ("exact", due - 2, first), ("exact", due + 1, other), ("ignored", due + 4)]
+    if replacement == "before":
+        return [("ignored", due), ("exact", due + 2, case.schedule.corrections[3]), ("late", set()),
+                ("exact", due - 2, first), ("exact", due + 1, other), ("ignored", due + 4)]
+    return [("ignored", due), ("exact", due + 2, late), ("exact", due + 4, case.schedule.corrections[3]),
+            ("late", {due + 2, due + 4}), ("exact", due - 2, first), ("exact", due + 1, other)]
+
+
+def late_correction_case(name, band, replacement):
+    rng = np.random.default_rng(24)
+    if band == BAND_L1:
+        start = 350000
+        case = base_case(name, BAND_L1, codes.random_code(150, rng), 24, start, 16, doppler=1640.0,
+                         rate=0.4, channel_id=2, spacing=(3, 7))
+    else:
+        start = 2050000
+        case = base_case(name, BAND_L5, codes.random_code(1023, rng), 25, start, 16,
+                         doppler=-2310.0, rate=-0.5, channel_id=27, spacing=(1, 4))
+    corners = late_correction(case, replacement)
+    return case, corners
+
+
+def case_late_correction_kept():
+    case, corners = late_correction_case("late_correction_kept", BAND_L1, None)
+    case.description = """A random 150-chip code, three blocks a period. A correction due at
+    block first+5 is written after the lookup of that block and never replaced. It is
+    applied late at first+7, and the entry of its parity applied at first+3 is not
+    taken again at first+5."""
+    return case, corners
+
+
+def case_late_correction_replaced():
+    case, corners = late_correction_case("late_correction_replaced", BAND_L1, "before")
+    case.description = """The late correction of late_correction_kept, replaced by the next
+    entry of its parity (due first+7) before the lookup of first+7. The late one is
+    never applied and the new one is applied on time at first+7."""
+    return case, corners
+
+
+def case_late_correction_replaced_late():
+    case, corners = late_correction_case("late_correction_replaced_late", BAND_L1, "after")
+    case.description = """The late correction of late_correction_kept, whose replacement
+    (due first+7) is written after the lookup of first+7. The late one is applied at
+    first+7 and the replacement, itself late, at first+9."""
+    return case, corners
+
+
+def case_late_correction_kept_l5():
+    case, corners = late_correction_case("late_correction_kept_l5", BAND_L5, None)
+    case.description = """late_correction_kept on an L5 channel with a random 1023-chip code, four
+    blocks a period."""
+    return case, corners
+
+
+def case_late_correction_replaced_l5():
+    case, corners = late_correction_case("late_correction_replaced_l5", BAND_L5, "before")
+    case.description = """late_correction_replaced on an L5 channel with a random 1023-chip code."""
+    return case, corners
+
+
+def case_late_correction_replaced_late_l5():
+    case, corners = late_correction_case("late_correction_replaced_late_l5", BAND_L5, "after")
+    case.description = """late_correction_replaced_late on an L5 channel with a random 1023-chip
+    code."""
+    return case, corners
+
+
 CASES = {
     "epoch_block_edges": case_epoch_block_edges,
     "dump_across_blocks": case_dump_across_blocks,
@@ -531,6 +629,12 @@ CASES = {
     "offset_epoch_corrections_l5": case_offset_epoch_corrections_l5,
     "correction_consecutive": case_correction_consecutive,
     "correction_consecutive_l5": case_correction_consecutive_l5,
+    "late_correction_kept": case_late_correction_kept,
+    "late_correction_replaced": case_late_correction_replaced,
+    "late_correction_replaced_late": case_late_correction_replaced_late,
+    "late_correction_kept_l5": case_late_correction_kept_l5,
+    "late_correction_replaced_l5": case_late_correction_replaced_l5,
+    "late_correction_replaced_late_l5": case_late_correction_replaced_late_l5,
 }
 
 
@@ -538,7 +642,7 @@ def check_corners(case, corners, channel, dumps):
     """Each case must really contain the corner it is named for."""
     errors = []
     epoch_samples = {dump.index for dump in dumps}
-    for kind, value in corners:
+    for kind, value, *rest in corners:
         if kind == "epoch" and value not in epoch_samples:
             errors.append(f"no code epoch at {value}")
         if kind == "sign":
@@ -561,6 +665,20 @@ def check_corners(case, corners, channel, dumps):
                        (before.freq_o, before.rate_o, before.code_dll))
             if changed != (kind == "applied"):
                 errors.append(f"correction at block {value} {'not ' if kind == 'applied' else ''}applied")
+        if kind == "exact":
+            # the offset part moves at the block start by exactly this entry
+            entry = rest[0]
+            before = channel.block_states[value]
+            after, _ = channel.state_at(BLOCK * value)
+            moved = (signed(after.freq_o - before.freq_o, 64), signed(after.rate_o - before.rate_o, 64),
+                     signed(after.code_dll - before.code_dll, 32))
+            wanted = (signed(entry.dfreq, 64), signed(entry.drate, DEFS["CORR_DRATE_W"]),
+                      signed(entry.dcode, 32))
+            if moved != wanted:
+                errors.append(f"block {value} does not apply exactly the entry of SEQ {entry.seq}")
+        if kind == "late" and set(channel.late_corrections) != value:
+            errors.append(f"late corrections at {sorted(channel.late_corrections)}, "
+                          f"expected {sorted(value)}")
     return errors
 
 
