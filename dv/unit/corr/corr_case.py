@@ -339,6 +339,7 @@ class Lane:
                 chan.Ro = signed(chan.Ro + corr["dR"], 64)
                 chan.Gdll = signed(chan.Gdll + corr["dG"], 32)
                 chan.corr_seq[parity] = corr["seq"]
+                case.applied.append((ch, k, corr["seq"]))
                 if k != corr["block"]:
                     marks |= 1 << DF_LATE_CORR
                     case.count_late_corr += 1
@@ -426,6 +427,8 @@ class Case:
         self.restart_block = None
         self.restart_blocks = 0
         self.expect_dumps = []
+        self.applied = []
+        self.expect_applied = None
 
     # ---- configuration helpers ----------------------------------------------
     def lane_channels(self, lane):
@@ -957,6 +960,41 @@ def scenario(name, seed):
                                            "Gdll": rng.randint(-3000, 3000) & M32})
                 case.start(ch, 45, 46, 2, 30 + number, restart)
 
+    elif name in ("late_replaced", "l5_late_replaced"):
+        # A correction due at b = 45 written after the lookup of b, on three channels:
+        # never replaced, replaced before the lookup of b + 2, and replaced after it.
+        # Each channel has an applied entry of that parity (due 43) still in the table
+        # at the lookup of b, and an on-time entry of the other parity between them.
+        case.blocks = 16
+        case.sample_cycles = 6
+        lane = 0 if case.band == 0 else 2
+        case.lanes = [lane]
+        due = 45
+        replacements = (None, due + 2, due + 3)
+        case.expect_applied = []
+        for number, visible in enumerate(replacements):
+            ch = case.lane_channels(lane)[number]
+            run = 20 + number
+            case.add_target(ch, code_len=1023, g_nom=(1023 << 40) // 2300)
+            case.start(ch, 40, 41, 1, run, base_state(rng, {"Ro": rng.getrandbits(40) - (1 << 39)}))
+            case.correction(ch, due - 3, 1, run, due - 2, rng.getrandbits(44) - (1 << 43),
+                            rng.getrandbits(30) - (1 << 29), rng.randint(-20000, 20000))
+            case.correction(ch, due + 1, 2, run, due, rng.getrandbits(44) - (1 << 43),
+                            rng.getrandbits(30) - (1 << 29), rng.randint(-20000, 20000))
+            case.correction(ch, due, 3, run, due + 1, rng.getrandbits(44) - (1 << 43),
+                            rng.getrandbits(30) - (1 << 29), rng.randint(-20000, 20000))
+            expected = [(ch, due - 2, 1), (ch, due + 1, 3)]
+            if visible is None:
+                expected.append((ch, due + 2, 2))
+            else:
+                case.correction(ch, visible, 4, run, due + 2, rng.getrandbits(44) - (1 << 43),
+                                rng.getrandbits(30) - (1 << 29), rng.randint(-20000, 20000))
+                if visible <= due + 2:
+                    expected.append((ch, due + 2, 4))
+                else:
+                    expected += [(ch, due + 2, 2), (ch, due + 4, 4)]
+            case.expect_applied += sorted(expected, key=lambda entry: entry[1])
+
     elif name.startswith("random") or name.startswith("l5_random"):
         random_lane(case, rng)
 
@@ -967,7 +1005,8 @@ def scenario(name, seed):
 
 SCENARIOS = ["basic", "epoch_edges", "doppler_zero", "seg_code_meas", "corr_k2", "stale_corr",
              "due_wrap", "cmd_due_wrap", "late", "overrun", "l5_overrun", "budget", "time_break", "l5_basic", "l5_budget", "random_1",
-             "random_2", "random_3", "l5_random_4", "l5_random_5", "offset", "l5_offset"]
+             "random_2", "random_3", "l5_random_4", "l5_random_5", "offset", "l5_offset",
+             "late_replaced", "l5_late_replaced"]
 
 
 def build(name, seed):
@@ -984,6 +1023,11 @@ def build(name, seed):
         if (index in [i for i, _ in chan.dumps]) != sent:
             raise SystemExit("%s: channel %d %s a dump at %d" % (name, ch, "lacks" if sent else "has",
                                                                  index))
+    if case.expect_applied is not None:
+        got = sorted(case.applied, key=lambda entry: (entry[0], entry[1]))
+        if got != sorted(case.expect_applied):
+            raise SystemExit("%s: corrections applied %s, expected %s" % (name, got,
+                                                                          sorted(case.expect_applied)))
     return case
 
 

@@ -286,3 +286,53 @@ corr_l5_budget_fast_FILES := dv/unit/corr/files.f
 corr_l5_budget_fast_TOP := tb_corr_l5
 corr_l5_budget_fast_ARGS := +fast_lookups +case=$(abspath dv/tests/cases/corr_l5_budget.case)
 corr_l5_budget_fast_SEED := 33
+
+# A late correction kept, replaced before the lookup of b + 2, and replaced after it
+
+TESTS += corr_late_replaced
+corr_late_replaced_FILES := dv/unit/corr/files.f
+corr_late_replaced_TOP := tb_corr
+corr_late_replaced_ARGS := +case=$(abspath dv/tests/cases/corr_late_replaced.case)
+corr_late_replaced_SEED := 44
+
+TESTS += corr_l5_late_replaced
+corr_l5_late_replaced_FILES := dv/unit/corr/files.f
+corr_l5_late_replaced_TOP := tb_corr_l5
+corr_l5_late_replaced_ARGS := +case=$(abspath dv/tests/cases/corr_l5_late_replaced.case)
+corr_l5_late_replaced_SEED := 45
+
+TESTS += corr_model_late_correction_kept
+corr_model_late_correction_kept_FILES := dv/unit/corr/files.f
+corr_model_late_correction_kept_TOP := tb_corr
+corr_model_late_correction_kept_ARGS := +model_case=late_correction_kept +root=$(abspath .)
+corr_model_late_correction_kept_SEED := 46
+
+TESTS += corr_model_late_correction_replaced
+corr_model_late_correction_replaced_FILES := dv/unit/corr/files.f
+corr_model_late_correction_replaced_TOP := tb_corr
+corr_model_late_correction_replaced_ARGS := +model_case=late_correction_replaced +root=$(abspath .)
+corr_model_late_correction_replaced_SEED := 47
+
+TESTS += corr_model_late_correction_replaced_late
+corr_model_late_correction_replaced_late_FILES := dv/unit/corr/files.f
+corr_model_late_correction_replaced_late_TOP := tb_corr
+corr_model_late_correction_replaced_late_ARGS := +model_case=late_correction_replaced_late +root=$(abspath .)
+corr_model_late_correction_replaced_late_SEED := 48
+
+TESTS += corr_model_late_correction_kept_l5
+corr_model_late_correction_kept_l5_FILES := dv/unit/corr/files.f
+corr_model_late_correction_kept_l5_TOP := tb_corr_l5
+corr_model_late_correction_kept_l5_ARGS := +model_case=late_correction_kept_l5 +root=$(abspath .)
+corr_model_late_correction_kept_l5_SEED := 49
+
+TESTS += corr_model_late_correction_replaced_l5
+corr_model_late_correction_replaced_l5_FILES := dv/unit/corr/files.f
+corr_model_late_correction_replaced_l5_TOP := tb_corr_l5
+corr_model_late_correction_replaced_l5_ARGS := +model_case=late_correction_replaced_l5 +root=$(abspath .)
+corr_model_late_correction_replaced_l5_SEED := 50
+
+TESTS += corr_model_late_correction_replaced_late_l5
+corr_model_late_correction_replaced_late_l5_FILES := dv/unit/corr/files.f
+corr_model_late_correction_replaced_late_l5_TOP := tb_corr_l5
+corr_model_late_correction_replaced_late_l5_ARGS := +model_case=late_correction_replaced_late_l5 +root=$(abspath .)
+corr_model_late_correction_replaced_late_l5_SEED := 51
