@@ -845,6 +845,7 @@ module tb_loop #(
       "aided_lost": test_aided_lost();
       "records": test_records();
       "ctab_start": test_ctab_start();
+      "ctab_late": test_ctab_late();
       "record_loss": test_record_loss();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

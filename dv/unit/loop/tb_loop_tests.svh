@@ -1028,3 +1028,71 @@ task automatic test_ctab_start();
   end
   check_counters();
 endtask
+
+// The loop misses its budget: the lane looks up block b before the dump that ends in
+// block b - 2 reaches the loop. The late entry stays in the table until the
+// channel's next correction of that parity, due b + 2, replaces it.
+task automatic test_ctab_late();
+  longint k[7];
+  int s[7];
+  int c;
+  int lane;
+  int first;
+  bit [7:0] rn;
+  bit [191:0] got;
+  bit [191:0] late;
+  bit [31:0] due;
+  bit parity;
+  c  = 9;
+  rn = 8'd40;
+  lane = lane_of(c);
+  for (int i = 0; i < 7; i++) begin
+    k[i] = longint'($urandom) | 64'd1;
+    s[i] = $urandom % 16;
+  end
+  set_coefficients(c, k, s, 512);
+  set_control(c, 1, 20, 1'b0, 0);
+  command(c, rn, 1, 3);
+  first  = 301;
+  due    = 32'(first + 2);
+  parity = due[0];
+
+  // lookup of block b with the dump still held
+  ctab_lookup(lane, c, got, parity);
+  if (got !== '0) fail($sformatf("entry %0d before the late dump: %h", parity, got));
+
+  // the late correction, due b
+  send_dump(lane, random_dump(c, rn, 0, first, 18'd0));
+  wait_idle(c);
+  ctab_lookup(lane, c, late, parity);
+  if (late !== model.entry[c][parity] || late[`CPG_CORR_BLOCK] !== due ||
+      late[`CPG_CORR_SEQ] !== 8'd1 || late[`CPG_CORR_RUN] !== rn) begin
+    fail($sformatf("late entry %h, model %h, due %0d", late, model.entry[c][parity], due));
+  end
+
+  // the other parity's correction, due b + 1, leaves it alone
+  send_dump(lane, random_dump(c, rn, 1, first + 1, 18'd0));
+  wait_idle(c);
+  ctab_lookup(lane, c, got, parity);
+  if (got !== late) fail($sformatf("entry %0d changed by the other parity: %h", parity, got));
+  ctab_lookup(lane, c, got, !parity);
+  if (got !== model.entry[c][!parity] || got[`CPG_CORR_BLOCK] !== due + 32'd1 ||
+      got[`CPG_CORR_SEQ] !== 8'd2) begin
+    fail($sformatf("entry %0d is %h, model %h", !parity, got, model.entry[c][!parity]));
+  end
+
+  // the next correction of that parity, due b + 2, replaces the late one
+  send_dump(lane, random_dump(c, rn, 2, first + 2, 18'd0));
+  wait_idle(c);
+  ctab_lookup(lane, c, got, parity);
+  if (got !== model.entry[c][parity] || got[`CPG_CORR_BLOCK] !== due + 32'd2 ||
+      got[`CPG_CORR_SEQ] !== 8'd3 || got[`CPG_CORR_RUN] !== rn) begin
+    fail($sformatf("replacing entry %h, model %h, due %0d", got, model.entry[c][parity],
+                   due + 32'd2));
+  end
+  ctab_lookup(lane, c, got, !parity);
+  if (got[`CPG_CORR_BLOCK] !== due + 32'd1 || got[`CPG_CORR_SEQ] !== 8'd2) begin
+    fail($sformatf("entry %0d changed by the replacement: %h", !parity, got));
+  end
+  check_counters();
+endtask

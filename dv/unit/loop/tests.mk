@@ -211,3 +211,16 @@ loop_ctab_start_l1l5_FILES := dv/unit/loop/files.f
 loop_ctab_start_l1l5_TOP := tb_loop_l1l5
 loop_ctab_start_l1l5_ARGS := +test=ctab_start
 loop_ctab_start_l1l5_SEED := 34
+
+# A late correction held in the table until the next of its parity replaces it
+TESTS += loop_ctab_late
+loop_ctab_late_FILES := dv/unit/loop/files.f
+loop_ctab_late_TOP := tb_loop
+loop_ctab_late_ARGS := +test=ctab_late
+loop_ctab_late_SEED := 35
+
+TESTS += loop_ctab_late_l1l5
+loop_ctab_late_l1l5_FILES := dv/unit/loop/files.f
+loop_ctab_late_l1l5_TOP := tb_loop_l1l5
+loop_ctab_late_l1l5_ARGS := +test=ctab_late
+loop_ctab_late_l1l5_SEED := 36
