@@ -522,6 +522,41 @@ that the offset part equals the closed form from the block start of the turn
 that reached the epoch, or that block start itself for an epoch on a block's
 first sample.
 
+A correction written after the lane's lookup of its due block ``b`` is late,
+and whether it is applied depends on the channel's next correction of the same
+parity. The tests below put it due at ``b`` and visible from block ``b + 1``,
+after an entry of that parity that is applied at ``b - 2`` and still in the table
+at the lookup of ``b``, and an on-time entry of the other parity due at
+``b + 1``. Measurement epochs fall in blocks ``b``, ``b + 2`` and ``b + 4``, so
+the snapshots carry the LATE_CORR flag where it is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``corr_model_late_correction_kept`` and ``_l5``
+     - No replacement. Nothing is applied at ``b``, the late entry is applied
+       at ``b + 2`` with LATE_CORR in the dump and snapshot there, and
+       ``LATE_CORR_COUNT`` is 1.
+   * - ``corr_model_late_correction_replaced`` and ``_l5``
+     - The next entry of the parity, due ``b + 2``, is written before the
+       lookup of ``b + 2``. The late entry is never applied, the new one is
+       applied at ``b + 2`` on time, and ``LATE_CORR_COUNT`` stays 0.
+   * - ``corr_model_late_correction_replaced_late`` and ``_l5``
+     - The next entry of the parity is written after the lookup of ``b + 2``.
+       The late entry is applied at ``b + 2`` and the new one, itself late, at
+       ``b + 4``, and ``LATE_CORR_COUNT`` is 2.
+   * - ``corr_late_replaced``, ``corr_l5_late_replaced``
+     - The three cases above on three channels of one lane at once (``b`` =
+       45), written by the case writer. It checks that it applies exactly the
+       entries listed above, and the testbench expects ``LATE_CORR_COUNT`` 3.
+
+In every one of them the NCO state is compared bit for bit as in the other
+lane tests, so a late entry applied where it should not be, or a replacement
+missed, changes the state at ``b + 2``.
+
 Handover engine and NCO jump
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -986,6 +1021,12 @@ below runs in both builds (``_l1l5`` suffix for the L1/L5 build).
        runs of one channel. Both entries are read back by parity, each with
        its own due block, equal to the model. A STOP keeps them, every START
        leaves both zero, and a START of another channel leaves them alone.
+   * - ``loop_ctab_late``
+     - A lookup of block ``b`` answered before the dump whose correction is
+       due at ``b`` reaches the loop, as when the loop misses its budget. The
+       late entry is then held, an entry of the other parity leaves it alone,
+       and the next correction of its parity (due ``b + 2``, ``SEQ`` 3)
+       replaces it, each read back equal to the model.
 
 The checkers of ``cpg_loop_aiding`` and ``cpg_loop_record`` are bound in
 these runs too. The loop's own bound checker asserts that the word is asked
