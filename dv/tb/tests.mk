@@ -749,6 +749,13 @@ top_run_reuse_l1_ARGS := +test=run_reuse +reset_sync_edges=2 +max_cycles=6000000
 top_run_reuse_l1_SEED := 153
 top_run_reuse_l1_TIMEOUT := 1200
 
+TESTS += top_run_reuse_l1l5
+top_run_reuse_l1l5_FILES := dv/tb/files_l1l5.f
+top_run_reuse_l1l5_TOP := tb_top
+top_run_reuse_l1l5_ARGS := +test=run_reuse +reset_sync_edges=2 +max_cycles=6000000
+top_run_reuse_l1l5_SEED := 168
+top_run_reuse_l1l5_TIMEOUT := 1200
+
 # Searches ended by an fe reset of 1, 23 and 60 fe_clk cycles, one round each
 TESTS += top_search_fe_reset_l1
 top_search_fe_reset_l1_FILES := dv/tb/files_l1.f

@@ -170,12 +170,14 @@ def correction_spec(name, build, seed, length_ms):
         corner = dict(mode=MODE_FLL_PLL, short_codes=True, compare_margin=3)
     else:
         # channel 0 first starts after 255 STARTs, channel 1 runs, stops and
-        # starts again 256 STARTs later
-        channels = [0, 1]
-        satellites = [place_code(make_satellite(rng, channel, 45.0), EPOCH_COUNT, 100 * 1023)
-                      for channel in channels]
+        # starts again 256 STARTs later, and L5 channels 24 and 25 do the same
+        channels = [0, 1] + ([24, 25] if l5 else [])
+        satellites = []
+        for channel in channels:
+            item = make_satellite(rng, channel, 45.0)
+            satellites.append(place_code(item, EPOCH_COUNT, 100 * item.satellite().length))
         milliseconds = 10
-        corner = dict(mode=MODE_FLL_PLL, measure=True, late_start=[0])
+        corner = dict(mode=MODE_FLL_PLL, measure=True, late_start=[0] + ([24] if l5 else []))
     if length_ms:
         milliseconds = length_ms
     corner.update(kind=name, words={str(channel): AID_RECORD for channel in channels})
@@ -408,20 +410,25 @@ def make_plan(spec, scenario, start_block):
             planner.add(last, "stop", channel, band_block(planner.band(channel), last + 3))
         planner.add(last, "pause", 40000)
     elif kind == "run_reuse":
+        late = spec.corner["late_start"]
+        early = [channel for channel in planner.channels() if channel not in late]
         stop = planner.quiet(start + 80)
-        planner.add(stop, "stop", 1, stop + 3)
+        for channel in early:
+            planner.add(stop, "stop", channel, band_block(planner.band(channel), stop + 3))
         burst = planner.quiet(stop + 6)
-        for channel in (1, 0):
-            planner.add(burst, "burst", channel, 255, burst + 1000)
-            planner.add(burst, "stop", channel, burst + 3)
-        planner.reads(burst, ("chan_status", "loop_status"), [0, 1])
+        for channel in early + late:
+            band = planner.band(channel)
+            planner.add(burst, "burst", channel, 255, band_block(band, burst + 1000))
+            planner.add(burst, "stop", channel, band_block(band, burst + 3))
+        planner.reads(burst, ("chan_status", "loop_status"))
         restart = planner.quiet(burst + 8)
-        for channel in (0, 1):
-            planner.add(restart, "start", channel, restart + 4, AID_RECORD, MODE_FLL_PLL)
-        planner.reads(restart, ("chan_status", "loop_status"), [0, 1])
+        for channel in planner.channels():
+            planner.add(restart, "start", channel, band_block(planner.band(channel), restart + 4), AID_RECORD,
+                        MODE_FLL_PLL)
+        planner.reads(restart, ("chan_status", "loop_status"))
         check = planner.quiet(restart + 60)
         planner.reads(check, ("late_corr_count", "irq_late_corr"))
-        planner.reads(check, ("chan_status", "loop_status", "corr_status", "lstat"), [0, 1])
+        planner.reads(check, ("chan_status", "loop_status", "corr_status", "lstat"))
         planner.stop_all(planner.quiet(check + 1))
     return orbitals, planner.steps
 
@@ -637,6 +644,8 @@ class ModelRun:
         channels = [item.channel for item in self.spec.satellites]
         self.numbers = {channel: dict(run=0, seq=0, lane_run=0, lane_seq=0) for channel in channels}
         self.mode = self.spec.corner.get("mode", MODE_PLL)
+        # record entries compared and those flagged LATE_CORR, by channel and run
+        self.entry_tally = {}
         late = self.spec.corner.get("late_start", ())
         for index, item in enumerate(self.spec.satellites):
             if item.channel in late:
@@ -946,6 +955,7 @@ def measurement_cases(model, records_path, first_epoch):
     while spec.epoch_start + epoch * spec.epoch_period < last_count:
         expected[epoch] = Expected(epoch=epoch, count=spec.epoch_start + epoch * spec.epoch_period)
         epoch += 1
+    late_flag = 1 << DEFS["SFLAG_LATE_CORR"]
     for channel, runs in model.runs.items():
         # the latest lstat word may come from an earlier run of the channel
         statuses = [status for run in runs for status in run.loop.statuses]
@@ -953,6 +963,9 @@ def measurement_cases(model, records_path, first_epoch):
             for snap in run.tracked.snapshots:
                 if snap.epoch not in expected:
                     continue
+                key = (channel, run.loop.run)
+                compared, flagged = model.entry_tally.get(key, (0, 0))
+                model.entry_tally[key] = (compared + 1, flagged + int(bool(snap.flags & late_flag)))
                 block = snap.index >> 10
                 item = expected[snap.epoch]
                 item.entries[channel] = Entry.from_snapshot(snap)
@@ -1065,13 +1078,26 @@ def corner_cases(model):
             if pairs < 4:
                 cases.append((f"channel {channel}", "integrations ending in consecutive blocks", "4 or more", pairs))
     if kind == "run_reuse":
-        # the restarted channel 1 comes 256 STARTs after its first run, which
-        # wrote corrections; channel 0 comes 256 STARTs after the reset
-        first, again = model.runs[1][0], model.runs[1][-1]
-        notes.append(f"channel 1 run {first.loop.run} wrote {first.loop.sequence} corrections, run "
-                     f"{again.loop.run} follows, channel 0 run {model.runs[0][-1].loop.run}")
-        if not first.loop.sequence or len(model.runs[1]) != 2:
-            cases.append(("channel 1", "corrections of the first run", "some", first.loop.sequence))
+        # a restarted channel comes 256 STARTs after its first run, which
+        # wrote corrections, and a late one 256 STARTs after the reset
+        late = model.spec.corner["late_start"]
+        for channel, runs in model.runs.items():
+            if channel in late:
+                notes.append(f"channel {channel} run {runs[-1].loop.run}")
+                continue
+            first, again = runs[0], runs[-1]
+            notes.append(f"channel {channel} run {first.loop.run} wrote {first.loop.sequence} corrections, run "
+                         f"{again.loop.run} follows")
+            if not first.loop.sequence or len(runs) != 2:
+                cases.append((f"channel {channel}", "corrections of the first run", "some", first.loop.sequence))
+        # the LATE_CORR flag is checked clear only where the new runs have entries
+        for channel, runs in model.runs.items():
+            compared, flagged = model.entry_tally.get((channel, runs[-1].loop.run), (0, 0))
+            notes.append(f"channel {channel} run {runs[-1].loop.run}: {compared} record entries, "
+                         f"{flagged} with LATE_CORR")
+            if not compared or flagged:
+                cases.append((f"channel {channel}", "record entries of the new run", "some, none LATE_CORR",
+                              f"{compared}, {flagged} LATE_CORR"))
     for note in notes:
         print(f"check: {note}")
     return cases
