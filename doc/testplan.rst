@@ -1478,6 +1478,21 @@ writes a discriminator record of every integration.
        and loop ``STATUS`` (run 1 for channel 0, run 3 for channel 1, having
        skipped 0 and the lane's run 1) and the run and sequence numbers in
        the correlator's per-channel ``STATUS``.
+   * - ``top_run_reuse_l1l5``
+     - The same steps in the L1/L5 build, where L5 channel 25 takes the part
+       of channel 1 and L5 channel 24 that of channel 0. Every block number
+       of an L5 channel is in its own band, twice the L1 block.
+     - The checks of ``top_run_reuse_l1`` for all four channels, with run 3
+       for channels 1 and 25 and run 1 for channels 0 and 24.
+
+In both tests the measurement record entries of a channel are compared with
+the model's snapshots, LATE_CORR flag included, and the check fails if the new
+run of any channel has no entry in the records compared (two per channel with
+the seeds in the tests) or if the model flags one of them LATE_CORR. No
+top-level test makes a late correction. By the loop and correlator
+specifications no traffic at the top's ports can make the loop miss its
+1,000-cycle budget, so a set LATE_CORR flag is checked only in the correlator
+and measurement unit tests.
 
 Fetch deadline, record load and the closed vector loop
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
