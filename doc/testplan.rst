@@ -617,14 +617,14 @@ one cycle, and the answer in the cycle of the pulse, or in the cycle after
      - 255 accepted STARTs 1,000 blocks ahead written with no lookup between
        them, then a START 3 blocks ahead, a lookup, and 256 STOPs. The
        testbench's lanes keep the last acted sequence number and run, as a lane
-       does, and drive ``chan_cmd_seq`` and ``chan_run``.
-     - Every entry's SEQ and run as the reference gives them and never the
-       lane's SEQ, one sequence number passed over in each series, and the last
-       entry of each acted on by its lane.
+       does, and drive ``chan_cmd_seq`` and ``chan_run``. Every entry's SEQ
+       and run are as the reference gives them and never the lane's SEQ, one
+       sequence number is passed over in each series, and the last entry of
+       each is acted on by its lane.
    * - ``chan_run_wrap``
      - 255 STARTs on two channels, whose lane applies only the first START on
        one and every START on the other, then a STOP and a START on each.
-     - The new runs 2 and 1 (never 0 nor the lane's run) in ``STATUS``, the
+       The new runs 2 and 1 (never 0 nor the lane's run) in ``STATUS``, the
        entry and the loop command.
 
 The bound checker asserts that no entry is written with the SEQ the lane last
