@@ -1038,10 +1038,44 @@ PPS after a set to an earlier second
 
 A set fires nothing, and the next pulse is for the second after the one that
 was set, even when that second has fired before. The bound checker of the time
-unit therefore checks the order of seconds between sets only. When a set
-reaches the look-ahead integrator it starts a new order, and the next request
-must be for a second above the one that was set. A steering step keeps the
-order.
+unit therefore checks the order of seconds between sets only, and it finds the
+sets from the unit's ports, not from the signals the time base uses.
+
+The checker keeps the ``CHANGE_*`` fields and ``PPS_EN`` as written by the
+requests that were answered without an error, and follows the live count on
+the count port. For every ``CHANGE_CMD`` it decides whether the command was
+taken or refused by the refusal rules of the time base specification. Because
+a command is taken a few cycles after its write, the rules cannot decide when
+``Nc`` is 4,096 counts or more ahead of the live count at the write but not 8
+cycles later, or when the write comes 40 to 128 counts after the ``Nc`` of the
+previous change, which stays pending for about 64 counts. The ``STEER``
+interrupt of a refusal, due within 8 cycles of the write, decides those cases,
+and everywhere else the checker asserts that the interrupt agrees with the
+rules. A taken change must raise ``STEER`` within 16 cycles of the arrival of
+its count ``Nc``, and a ``STEER`` that no change or command explains fails.
+While a change is pending, writes to the ``CHANGE_*`` fields must answer with
+an error.
+
+PPS requests are then checked against this schedule:
+
+* request counts increase between restarts, and no request comes before a
+  set has been taken;
+* the first request at or after the ``Nc`` of a set is for a second above the
+  one that was set, and every later request is for a second above the last;
+* when no other change is due at or before the pulse and ``PPS_EN`` has been
+  set since the live count was 4,096 counts short of it, the first request
+  after a set to second ``S`` is for ``S + 1``, at the first count ``N`` with
+  ``value + (N - Nc) * r >= S + 1`` seconds, which the checker computes in
+  closed form from the written fields.
+
+A steering step keeps the order. The second of a request is read inside the
+unit (the target second of the PPS block), because the request port carries
+only the count and software reads the report registers when it chooses. The
+checks of the integrator windows, of a change's place ahead of the look-ahead
+and of the hand-over of a kept second also read internal signals, because no
+port shows them. A command written before the previous one was decided, or
+cut by a restart, leaves the schedule unknown. The checker then prints a note
+and follows no PPS order until the next restart or reset. No test does this.
 
 .. list-table::
    :header-rows: 1
