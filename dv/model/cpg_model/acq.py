@@ -69,6 +69,9 @@ class SearchResult:
     mf_saturations: int
     cell_saturations: int
     partial_sums: list = None
+    # saturations counted at each partial sum, in partial-sum order
+    mf_by_sum: list = None
+    cell_by_sum: list = None
 
     def statistic(self):
         return self.peaks[0][0] / self.floor if self.floor else float("inf")
@@ -156,8 +159,10 @@ class Search:
         history = np.concatenate((np.zeros(HYPOTHESES - 1, dtype=np.int64), replica))
         counter = [0]
         sums = []
+        self.mf_by_sum = []
         shift = self.config.mf_shift
         for g in range(self.milliseconds):
+            before = counter[0]
             window = history[g * length:g * length + length + HYPOTHESES - 1].astype(np.float64)
             # row h holds r_(j - h) for j of this millisecond
             matrix = np.lib.stride_tricks.sliding_window_view(window, length)[::-1]
@@ -169,6 +174,7 @@ class Search:
                 a_i = (a_i + (1 << (shift - 1))) >> shift
                 a_q = (a_q + (1 << (shift - 1))) >> shift
             sums.append((saturate(a_i, counter), saturate(a_q, counter)))
+            self.mf_by_sum.append(counter[0] - before)
         self.mf_saturations = counter[0]
         return sums
 
@@ -205,7 +211,9 @@ class Search:
         coherent_i = np.zeros((RATES, BINS, HYPOTHESES), dtype=np.int64)
         coherent_q = np.zeros((RATES, BINS, HYPOTHESES), dtype=np.int64)
         cells = np.zeros((RATES, BINS, HYPOTHESES), dtype=np.int64)
+        cell_by_sum = []
         for g, (ps_i, ps_q) in enumerate(sums):
+            before = cell_counter[0]
             block, k = divmod(g, n)
             chirp = [(int(rates[r]) * rho * g * (g + 1) // 2) for r in range(RATES)]
             phase = np.array([[(int(bins[d]) * u * k + chirp[r]) & MASK48 for d in range(BINS)]
@@ -238,10 +246,12 @@ class Search:
                     total = cells + shifted
                     cell_counter[0] += int(np.count_nonzero(total > CELL_MAX))
                     cells = np.minimum(total, CELL_MAX)
+            cell_by_sum.append(cell_counter[0] - before)
         floor = int(cells.sum()) >> 15
         peaks = top_eight(cells)
         return SearchResult(floor=floor, peaks=peaks, cells=cells, mf_saturations=self.mf_saturations,
-                            cell_saturations=cell_counter[0], partial_sums=sums if keep_partial_sums else None)
+                            cell_saturations=cell_counter[0], partial_sums=sums if keep_partial_sums else None,
+                            mf_by_sum=self.mf_by_sum, cell_by_sum=cell_by_sum)
 
 
 def top_eight(cells):
