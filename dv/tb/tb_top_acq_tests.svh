@@ -318,26 +318,45 @@ endtask
 // Each round starts the build's searches at block 40 (an L5 search on slot 0
 // and an L1 search on slot 1 in the L1/L5 build, an L1 search on slot 0 in
 // the L1 build), holds fe_rst_n low for the round's width while every slot
-// samples, and expects each search to end with TIME_BREAK. The band ports
-// send random samples. The reset restarts the count, so the next round starts
-// the same searches again.
+// samples, and expects each search to end with TIME_BREAK. The band files
+// restart with the count, so the next round starts the same searches on the
+// same samples. Each reset comes 0.8 ms after a millisecond boundary of every
+// search, where the model knows which partial sums were taken.
 localparam integer BREAK_ROUNDS = 3;
 localparam integer BREAK_WIDTHS[BREAK_ROUNDS] = '{1, 23, 60};
 localparam integer BREAK_RING_SIZE = 16;
 localparam [31:0] TIME_BREAK_STATUS = 32'd5;
+localparam longint BREAK_OFFSET = 32736;
 
 task automatic test_search_fe_reset;
   integer      slots;
   integer      ring;
   integer      slot;
   integer      records;
+  integer      file;
+  longint      gap_first;
+  longint      gap_last;
   longint      reset_count;
+  longint      break_count;
   logic [31:0] status;
   logic [31:0] last;
+  logic [31:0] sat_mf;
+  logic [31:0] sat_cell;
   bit          seen  [2];
 
   slots = L5_EN ? 2 : 1;
   run_model_in("topbreak", $sformatf("write --build %s --out .", L5_EN ? "l1l5" : "l1"));
+  file = $fopen("gap.txt", "r");
+  if (file == 0 || $fscanf(file, "%d %d", gap_first, gap_last) != 2) fail("no band file length in gap.txt");
+  if (file != 0) $fclose(file);
+  u_l1.gap_first = gap_first;
+  u_l1.gap_last  = gap_last;
+  u_l1.open_file("band_l1.hex");
+  if (L5_EN) begin
+    u_l5.gap_first = gap_first;
+    u_l5.gap_last  = gap_last;
+    u_l5.open_file("band_l5.hex");
+  end
   if (total_errors() != 0) finish();
 
   power_on();
@@ -356,7 +375,7 @@ task automatic test_search_fe_reset;
     run_script("search.txt");
 
     // every slot samples when the reset comes
-    reset_count = 2 * 1024 * longint'(SEARCH_BLOCK) + 20460 * (longint'(round) + 1);
+    reset_count = 2 * 1024 * longint'(SEARCH_BLOCK) + 40920 * longint'(round) + BREAK_OFFSET;
     while (u_l1.count < reset_count) wait_fe(256);
     for (slot = 0; slot < slots; slot++) begin
       u_axil.read(16'h0804 + 16'(64 * slot), status);
@@ -364,8 +383,9 @@ task automatic test_search_fe_reset;
         fail($sformatf("round %0d: slot %0d STATUS %08h before the fe reset, expected sampling (3)",
                        round, slot, status));
     end
+    break_count = u_l1.count;
     $display("%t round %0d: fe_rst_n low for %0d cycles at count %0d", $realtime, round,
-             BREAK_WIDTHS[round], u_l1.count);
+             BREAK_WIDTHS[round], break_count);
     fe_reset(BREAK_WIDTHS[round]);
     mark_rate($sformatf("reset %0d", round));
     wait_results(records + slots);
@@ -390,8 +410,11 @@ task automatic test_search_fe_reset;
         fail($sformatf("round %0d: LAST%0d %08h, expected record %0d with status %0d",
                        round, slot, last, entry, TIME_BREAK_STATUS));
       u_axil.read_check((slot != 0) ? REG_FLOOR1 : REG_FLOOR0, 32'h0);
-      run_model_in("topbreak", $sformatf("check --dir . --record record_%0d.hex --slot %0d --number %0d",
-                                         entry, slot, entry));
+      u_axil.read(16'h0838 + 16'(64 * slot), sat_mf);
+      u_axil.read(16'h083C + 16'(64 * slot), sat_cell);
+      run_model_in("topbreak", $sformatf({"check --dir . --record record_%0d.hex --slot %0d --number %0d",
+                                          " --count %0d --sat-mf %0d --sat-cell %0d"},
+                                         entry, slot, entry, break_count, sat_mf, sat_cell));
     end
     records += slots;
     u_axil.read_check(REG_RESULT_NEXT, 32'(records), 32'hFFFF);

@@ -351,7 +351,7 @@ RECORD_NAMES = {0: "header", 1: "start block", 2: "settings", 3: "noise floor", 
                 5: "rate step", 6: "saturations"}
 
 
-def record_cases(mine, seen, skip=()):
+def record_cases(mine, seen):
     """Differences between the model's result record and the one read back, word by word,
     and the record read back filled up to 32 words."""
     cases = []
@@ -359,7 +359,7 @@ def record_cases(mine, seen, skip=()):
         cases.append(("record", "32 words", f"{len(seen)} words"))
         seen = (seen + [0] * 32)[:32]
     for word in range(32):
-        if word in skip or mine[word] == seen[word]:
+        if mine[word] == seen[word]:
             continue
         name = RECORD_NAMES.get(word, f"word {word}")
         if 20 <= word < 28:
