@@ -466,18 +466,26 @@ builds the handed-over state from the record's seed words.
    * - ``top_search_fe_reset``
      - Three rounds, each starting the build's searches at block 40 and
        holding ``fe_rst_n`` low for 1, 23 and 60 ``fe_clk`` cycles while every
-       slot samples, 0.5, 1 and 1.5 ms into the L1 search. The L1/L5 build
+       slot samples, 0.8, 1.8 and 2.8 ms into the L1 search. The L1/L5 build
        runs the L5 search on slot 0 and the L1 search on slot 1 at once, the
-       L1 build the L1 search on slot 0. The band ports send random samples,
-       and the restarted count lets the next round start the same searches.
-       The model command ``topbreak`` writes the scripts and checks the
-       records.
+       L1 build the L1 search on slot 0. The model command ``topbreak`` writes
+       band files with the searched signal at 70 dB-Hz and ``MF_SHIFT`` 0 on
+       L5, so that cells of both searches and partial sums of the L5 search
+       are clamped. The files restart with the count, so every round sees the
+       same samples. Each reset falls 0.7 to 0.95 ms after a millisecond
+       boundary of every search, when the partial sums of the whole
+       milliseconds taken have been through both units (at most 0.6 ms at
+       the rates of the acquisition specification) and the next one is not
+       complete. The model counts the saturations of those partial sums.
      - Each slot sampling before the reset, then idle with last status
        TIME_BREAK (5); one record per slot and round, numbered in ring order,
-       with status 5, floor 0, no peaks and the seed head of the slot's
-       settings (every word but the saturations equal to the model);
-       ``LAST`` and ``FLOOR`` of each slot; ``RESULT_NEXT``; SEARCH_ERROR and
-       TIME_BREAK raised.
+       with status 5, floor 0, no peaks, the seed head of the slot's settings
+       and the saturation word, all 32 words equal to the model; ``SAT_MF``
+       and ``SAT_CELL`` equal to the model's counts; ``LAST`` and ``FLOOR``
+       of each slot; ``RESULT_NEXT``; SEARCH_ERROR and TIME_BREAK raised. The
+       model's counts are 0, 0 and 32 cell saturations for the L1 search and
+       2, 4 and 5 matched-filter with 0, 164 and 260 cell saturations for the
+       L5 search. A reset outside the window fails the check.
 
 ``model_selftest`` runs the model's own self-test (both NCO engines against
 each other and against every lane case, and the loop's tables and example
