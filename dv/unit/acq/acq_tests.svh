@@ -499,6 +499,52 @@ task automatic test_restart(input bit with_break);
   if (irq_count[11] != 1) fail($sformatf("%0d SEARCH_ERROR interrupts", irq_count[11]));
 endtask
 
+// The stream restarts as after an fe reset while the slot waits for block S,
+// with the restarted index at m_S or past it
+task automatic test_restart_wait(input longint past);
+  int index;
+  logic [31:0] w0;
+  logic [31:0] status;
+  longint start_index;
+  start_index = get(0, "start_block") * 1024;
+  restart_at[0] = start_index - get(0, "first_index") - 100;
+  restart_break[0] = 1'b1;
+  restart_index[0] = start_index + past;
+  configure(0, get(0, "start_block"));
+  start_search(0);
+  stream_run[0] = 1'b1;
+  fork
+    drive_stream(0);
+  join_none
+  wait (stream_t[0] >= restart_at[0] - 50);
+  slot_status(0, status);
+  if (status[2:0] != 3'd2) begin
+    fail($sformatf("slot status %h before the restart, not waiting", status));
+  end
+  wait_idle(0);
+  stream_run[0] = 1'b0;
+  if (stream_t[0] <= restart_at[0]) fail("the search ended before the stream restarted");
+  slot_status(0, status);
+  if (status[7:4] != 4'd5 || status[8] || status[9]) begin
+    fail($sformatf("slot status %h, expected code 5, no refusal and no overrun", status));
+  end
+
+  // An L5 search at m_S takes its first sample before the break and writes a
+  // record, the others stop before sampling and write none. Either must say TIME_BREAK.
+  index = find_record(0);
+  if (index >= 0) begin
+    w0 = rec_word(records[index], 0);
+    if (w0[19:16] != 4'd5) fail($sformatf("record status %0d, expected 5", w0[19:16]));
+    if (rec_word(records[index], 3) != 0 || rec_word(records[index], 20) != 0) begin
+      fail("a record of a search ended early holds a floor or peaks");
+    end
+  end
+  $display("restart at index %0d, m_S %0d: status %h, %0d records", restart_index[0], start_index,
+           status, records.size());
+  if (records.size() > 1) fail($sformatf("%0d records for one search", records.size()));
+  if (irq_count[11] != 1) fail($sformatf("%0d SEARCH_ERROR interrupts", irq_count[11]));
+endtask
+
 // assistance that runs out: one word of symbols one period long
 task automatic test_underrun();
   int index;
@@ -602,6 +648,8 @@ initial begin
     "underrun": test_underrun();
     "restart": test_restart(1'b1);
     "skip": test_restart(1'b0);
+    "restart_wait": test_restart_wait(7);
+    "restart_wait_at": test_restart_wait(0);
     default: fail({"unknown test ", test_name});
   endcase
   repeat (20) @(posedge clk);

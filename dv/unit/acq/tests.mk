@@ -65,6 +65,10 @@ $(eval $(call acq_test,acq_l5_restart,tb_acq_l1l5,+test=restart +case0=$(ACQ_CAS
 $(eval $(call acq_test,acq_l1_restart,tb_acq,+test=restart +case0=$(ACQ_CASES)/acq_l1_basic.case,40,300,))
 $(eval $(call acq_test,acq_l5_skip,tb_acq_l1l5,+test=skip +case0=$(ACQ_CASES)/acq_l5_basic.case,41,300,))
 $(eval $(call acq_test,acq_l1_skip,tb_acq,+test=skip +case0=$(ACQ_CASES)/acq_l1_basic.case,42,300,))
+$(eval $(call acq_test,acq_l5_restart_wait,tb_acq_l1l5,+test=restart_wait +case0=$(ACQ_CASES)/acq_l5_basic.case,43,300,))
+$(eval $(call acq_test,acq_l1_restart_wait,tb_acq,+test=restart_wait +case0=$(ACQ_CASES)/acq_l1_basic.case,44,300,))
+$(eval $(call acq_test,acq_l5_restart_wait_at,tb_acq_l1l5,+test=restart_wait_at +case0=$(ACQ_CASES)/acq_l5_basic.case,45,300,))
+$(eval $(call acq_test,acq_l1_restart_wait_at,tb_acq,+test=restart_wait_at +case0=$(ACQ_CASES)/acq_l1_basic.case,46,300,))
 
 # RAM macro path: both slots' sample buffers and all four correlation buffers
 # read on the tiled macros, an L5 search filling all 40 rows of slot 0's sample
