@@ -584,10 +584,12 @@ module cpg_acqmf_slot #(
       !seg_wait_reg && !dma_req_reg && !dma_wait_reg;
 
   // The L5 sample of a restarted count arrives one cycle before its time
-  // break, and the new index looks like a skip. A lost sample is therefore held
-  // for one cycle, so that a time break right behind it ends the search instead.
+  // break, and the new index looks like a skip, or like a late start to a slot
+  // that waits for its block. A lost or late sample is therefore held for one
+  // cycle, so that a time break right behind it ends the search instead.
   reg lost_reg;
   reg lost_overrun_reg;
+  reg late_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -605,12 +607,14 @@ module cpg_acqmf_slot #(
       to_post_reg      <= 1'b0;
       lost_reg         <= 1'b0;
       lost_overrun_reg <= 1'b0;
+      late_reg         <= 1'b0;
     end else begin
       error_pulse_reg  <= 1'b0;
       engine_start_reg <= 1'b0;
       post_start_reg   <= 1'b0;
       post_end_reg     <= 1'b0;
       lost_reg         <= 1'b0;
+      late_reg         <= 1'b0;
       if (engine_seg_late) begin
         seg_late_reg <= 1'b1;
       end
@@ -643,13 +647,15 @@ module cpg_acqmf_slot #(
           if (time_break) begin
             end_status_reg <= `CPG_SEARCH_TIME_BREAK;
             state_reg      <= `CPG_ASTATE_STOP;
+          end else if (late_reg) begin
+            refused_reg    <= 1'b1;
+            end_status_reg <= `CPG_SEARCH_REFUSED_LATE;
+            state_reg      <= `CPG_ASTATE_STOP;
           end else if (cmd_abort) begin
             end_status_reg <= `CPG_SEARCH_ABORTED;
             state_reg      <= `CPG_ASTATE_STOP;
           end else if (stream_valid && (stream_index >= start_index) && !first_sample) begin
-            refused_reg    <= 1'b1;
-            end_status_reg <= `CPG_SEARCH_REFUSED_LATE;
-            state_reg      <= `CPG_ASTATE_STOP;
+            late_reg <= 1'b1;
           end else if (first_sample) begin
             state_reg      <= `CPG_ASTATE_SAMPLE;
             post_start_reg <= 1'b1;
