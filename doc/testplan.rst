@@ -1137,6 +1137,21 @@ expects. The L1 pair of an odd restart count comes with ``time_break`` and
 real skip that no time break follows. Each expects one record, holding the
 status and no floor or peaks, one SEARCH_ERROR and ``OVERRUN`` clear.
 
+A restart can also reach a slot that still waits for block ``S``, and a
+restarted index at or past ``m_S`` then looks like a late start. The
+``restart_wait`` tests restart the stream in the same order 100 samples before
+``m_S``, after reading the slot's state as waiting, with the restarted index 7
+past ``m_S`` or exactly at it. The time break must win, so each expects
+TIME_BREAK in ``STATUS`` with ``REFUSED`` and ``OVERRUN`` clear and one
+SEARCH_ERROR. Only the L5 sample at ``m_S`` starts the search before the
+break, so that test alone gets a record, and the others stop before sampling
+and get none. The acquisition specification does not say whether a search
+stopped before sampling writes a record, so the tests accept either, and a
+record that is written must hold TIME_BREAK and no floor or peaks. At the top
+level an fe reset restarts the count at 0, which reaches ``m_S`` only for
+block 0, and a slot refuses a search for block 0 at the command once it has
+seen any count. The case is therefore made in the unit testbench only.
+
 .. list-table::
    :header-rows: 1
 
@@ -1157,6 +1172,22 @@ status and no floor or peaks, one SEARCH_ERROR and ``OVERRUN`` clear.
    * - ``acq_l1_skip``
      - L1 search, one index skipped, no time break
      - DATA_LOST in ``STATUS`` and the record
+   * - ``acq_l5_restart_wait``
+     - L5 search waiting for its block, index ``m_S + 7`` then ``time_break``
+       one cycle later
+     - TIME_BREAK in ``STATUS``, and in the record if there is one
+   * - ``acq_l1_restart_wait``
+     - L1 search waiting for its block, index ``m_S + 7`` with ``ok`` low and
+       ``time_break`` in the same cycle
+     - TIME_BREAK in ``STATUS``, and in the record if there is one
+   * - ``acq_l5_restart_wait_at``
+     - L5 search waiting for its block, index ``m_S`` then ``time_break`` one
+       cycle later
+     - TIME_BREAK in ``STATUS``, and in the record if there is one
+   * - ``acq_l1_restart_wait_at``
+     - L1 search waiting for its block, index ``m_S`` with ``ok`` low and
+       ``time_break`` in the same cycle
+     - TIME_BREAK in ``STATUS``, and in the record if there is one
 
 Code bias near zero Doppler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
