@@ -1961,6 +1961,19 @@ assertion in the bound checkers, so the simulation tests check it too.
        mailbox: zero after a time break), a mailbox write blocks lookups
      - 3 and 4 channels, 8-bit data slice, unbounded
 
+   * - ``chan_seq``
+     - every mailbox entry of the followed channel gets a SEQ other than the
+       one the lane reports in that cycle, and every START entry (including
+       the one that commits a HANDOVER) and every loop START gets a run other
+       than 0 and the lane's run. These are the checker's ``entry_seq_new``,
+       ``start_run_new`` and ``loop_start_run_new``.
+     - ``cpg_chan_state`` with 3 and 4 channels, with commits, status words and
+       time breaks free after a reset at the start, unbounded (k-induction,
+       depth 4). The lane's numbers for the channel change only to its SEQ and
+       run taken at a lookup, and only while at most 83 entries have been
+       written since that lookup. The lane acts two cycles after its grant, so
+       it needs 2.
+
    * - ``corr_dump.periods``
      - for one channel of a lane, with turns of other channels between its
        own, STOP turns, time breaks at any cycle, free code phase, rate and
