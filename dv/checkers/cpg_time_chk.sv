@@ -245,6 +245,19 @@ module cpg_time_chk (
   // Set when a command could not be decided, until the next restart or reset
   bit untracked;
 
+  // Reset and restart both drop the schedule and the PPS order
+  function automatic void forget_schedule();
+    command_open = 1'b0;
+    change_known = 1'b0;
+    change_due = 1'b0;
+    set_taken = 1'b0;
+    time_valid = 1'b0;
+    steer_open = 1'b0;
+    armed = '{1'b0, 1'b0};
+    order_known = 1'b0;
+    request_seen = 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle = 0;
@@ -260,15 +273,7 @@ module cpg_time_chk (
       pps_en_known = 1'b0;
       count_known = 1'b0;
       live = '0;
-      command_open = 1'b0;
-      change_known = 1'b0;
-      change_due = 1'b0;
-      set_taken = 1'b0;
-      time_valid = 1'b0;
-      steer_open = 1'b0;
-      armed = '{1'b0, 1'b0};
-      order_known = 1'b0;
-      request_seen = 1'b0;
+      forget_schedule();
       untracked = 1'b0;
     end else begin
       bit locked;
@@ -482,15 +487,7 @@ module cpg_time_chk (
         if (command_open)
           $display("%m: restart at cycle %0d with a command open, untracked until the next restart",
                    cycle);
-        command_open = 1'b0;
-        change_known = 1'b0;
-        change_due = 1'b0;
-        set_taken = 1'b0;
-        time_valid = 1'b0;
-        steer_open = 1'b0;
-        armed = '{1'b0, 1'b0};
-        order_known = 1'b0;
-        request_seen = 1'b0;
+        forget_schedule();
       end
     end
   end
