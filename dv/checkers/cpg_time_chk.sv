@@ -181,10 +181,13 @@ module cpg_time_chk (
   wire steer_irq = irq_event[`CPG_IRQ_STEER];
 
   // requests waiting for their response
-  bit request_write_q[$];
-  logic [7:0] request_offset_q[$];
-  logic [31:0] request_wdata_q[$];
-  bit request_locked_q[$];
+  typedef struct packed {
+    bit          write;
+    logic [7:0]  offset;
+    logic [31:0] wdata;
+    bit          locked;
+  } request_t;
+  request_t request_q[$];
 
   // Fields and PPS_EN as written. PPS_EN counts as clear from the request
   // that clears it and as set only from the answer of the write that sets it.
@@ -261,10 +264,7 @@ module cpg_time_chk (
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle = 0;
-      request_write_q.delete();
-      request_offset_q.delete();
-      request_wdata_q.delete();
-      request_locked_q.delete();
+      request_q.delete();
       field_count = '0;
       field_sec = '0;
       field_frac = '0;
@@ -281,14 +281,16 @@ module cpg_time_chk (
       locked = change_known && $signed(live - change_count) < PENDING_MIN;
 
       // responses, in request order
-      if (reg_rsp_valid && request_write_q.size() > 0) begin
+      if (reg_rsp_valid && request_q.size() > 0) begin
+        request_t request;
         bit write;
         logic [7:0] offset;
         logic [31:0] wdata;
-        write = request_write_q.pop_front();
-        offset = request_offset_q.pop_front();
-        wdata = request_wdata_q.pop_front();
-        if (request_locked_q.pop_front() && write && !untracked && offset >= R_CHANGE_COUNT_LO &&
+        request = request_q.pop_front();
+        write = request.write;
+        offset = request.offset;
+        wdata = request.wdata;
+        if (request.locked && write && !untracked && offset >= R_CHANGE_COUNT_LO &&
             offset <= R_CHANGE_RATE) begin
           change_fields_locked :
           assert (reg_rsp_error)
@@ -324,10 +326,7 @@ module cpg_time_chk (
 
       // requests
       if (reg_req_valid) begin
-        request_write_q.push_back(reg_req_write);
-        request_offset_q.push_back(reg_req_addr[7:0]);
-        request_wdata_q.push_back(reg_req_wdata);
-        request_locked_q.push_back(locked);
+        request_q.push_back('{reg_req_write, reg_req_addr[7:0], reg_req_wdata, locked});
         if (reg_req_write && reg_req_addr[7:0] == R_CTRL && !reg_req_wdata[1]) pps_en_known = 1'b0;
         if (reg_req_write && reg_req_addr[7:0] == R_CHANGE_CMD &&
             (reg_req_wdata == CMD_SET || reg_req_wdata == CMD_STEER)) begin
