@@ -20,7 +20,7 @@
 `define CPG_CORR_KHIST_W 186
 
 // prediction context (written by the prep stage)
-`define CPG_CTXA_W 370
+`define CPG_CTXA_W 434
 `define CPG_CTXA_FREQ_P 63:0
 `define CPG_CTXA_FREQ_O 127:64
 `define CPG_CTXA_RATE_P 191:128
@@ -32,6 +32,8 @@
 `define CPG_CTXA_CORR_SEEN0 360
 `define CPG_CTXA_CORR_SEQ1 368:361
 `define CPG_CTXA_CORR_SEEN1 369
+`define CPG_CTXA_CORR_BLOCK0 401:370
+`define CPG_CTXA_CORR_BLOCK1 433:402
 
 // running context (written at the end of every turn)
 // A dump left open at the end of a turn closes within the first LAG + 1 samples of

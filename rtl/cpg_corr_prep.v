@@ -283,17 +283,25 @@ module cpg_corr_prep #(
 
   wire corr_on_time = corr_reg[`CPG_CORR_BLOCK] == block_reg[`CPG_BLOCK_W-1:0];
   // The table has an entry per parity of the due block, and the context keeps
-  // the last SEQ applied from each, so we use the pair of the block's parity.
+  // the SEQ and due block of the last entry applied from each, so we use the set of
+  // the block's parity. SEQ counts the entries of both parities, so it can come
+  // round to the same value between two entries of one parity; the due blocks of a
+  // run's entries do not repeat.
   wire corr_odd = block_reg[0];
   wire seen_even = ctxa_rdata[`CPG_CTXA_CORR_SEEN0];
   wire seen_odd = ctxa_rdata[`CPG_CTXA_CORR_SEEN1];
   wire [`CPG_SEQ_W-1:0] last_seq_even = ctxa_rdata[`CPG_CTXA_CORR_SEQ0];
   wire [`CPG_SEQ_W-1:0] last_seq_odd = ctxa_rdata[`CPG_CTXA_CORR_SEQ1];
+  wire [`CPG_BLOCK_W-1:0] last_block_even = ctxa_rdata[`CPG_CTXA_CORR_BLOCK0];
+  wire [`CPG_BLOCK_W-1:0] last_block_odd = ctxa_rdata[`CPG_CTXA_CORR_BLOCK1];
   wire corr_seen = corr_odd ? seen_odd : seen_even;
   wire [`CPG_SEQ_W-1:0] corr_last_seq = corr_odd ? last_seq_odd : last_seq_even;
+  wire [`CPG_BLOCK_W-1:0] corr_last_block = corr_odd ? last_block_odd : last_block_even;
+  wire corr_is_last = (corr_reg[`CPG_CORR_SEQ] == corr_last_seq) &&
+      (corr_reg[`CPG_CORR_BLOCK] == corr_last_block);
   wire                     corr_apply = !start_reg &&
       (corr_reg[`CPG_CORR_RUN] == run_now) &&
-      (!corr_seen || corr_reg[`CPG_CORR_SEQ] != corr_last_seq) &&
+      (!corr_seen || !corr_is_last) &&
       (corr_lead[`CPG_BLOCK_W-1] || corr_on_time);
   wire corr_late = corr_apply && !corr_on_time;
 
@@ -930,8 +938,13 @@ module cpg_corr_prep #(
   wire seen_odd_end = corr_odd ? seen_end : !start_reg && seen_odd;
   wire [`CPG_SEQ_W-1:0] seq_even_end = corr_odd ? last_seq_even : seq_end;
   wire [`CPG_SEQ_W-1:0] seq_odd_end = corr_odd ? seq_end : last_seq_odd;
+  wire [`CPG_BLOCK_W-1:0] corr_block_end = apply_corr_reg ? corr_reg[`CPG_CORR_BLOCK] : corr_last_block;
+  wire [`CPG_BLOCK_W-1:0] corr_block_even_end = corr_odd ? last_block_even : corr_block_end;
+  wire [`CPG_BLOCK_W-1:0] corr_block_odd_end = corr_odd ? corr_block_end : last_block_odd;
 
   assign ctxa_wdata = {
+    corr_block_odd_end,
+    corr_block_even_end,
     seen_odd_end,
     seq_odd_end,
     seen_even_end,

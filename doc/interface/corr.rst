@@ -129,15 +129,22 @@ Corrections
 The lane reads one correction table entry of a running channel per block, the
 channel's entry for due blocks of the block's parity, and never writes the table.
 The channel's context keeps, for each parity, whether an entry of that parity
-has been applied in the current run and the ``seq`` of the last one applied. A
-START clears both. An entry is applied at the first sample of block k when all
-of these hold:
+has been applied in the current run, and the ``seq`` and due block of the last
+one applied. A START clears them. An entry is applied at the first sample of
+block k when all of these hold:
 
 - its ``run`` equals the channel's run number;
-- no entry of k's parity has been applied in this run yet, or its ``seq``
-  differs from the last one applied of that parity;
+- no entry of k's parity has been applied in this run yet, or its ``seq`` or
+  its due block differs from those of the last one applied of that parity;
 - its due block b has come (b - k zero or negative as a 32-bit signed number,
   the same test as for commands).
+
+The lane needs the due block as well as ``seq`` because ``seq`` counts the
+entries of both parities. When a run of 256 corrections of one parity comes
+between two of the other (code periods within about 1/255 of a block of an even
+number of blocks do this), the second entry of that parity has the same ``seq``
+as the first. Within a run the due blocks of a channel's entries never repeat,
+because at most one code epoch falls in a block.
 
 No correction is applied at a START block. A dump leaves the lane at least 1,000
 cycles before the lane looks up the channel's correction for the block after
@@ -287,6 +294,11 @@ Limits
 A lane handles at most one code epoch, one measurement epoch and one segment
 switch per channel and block. Code periods must therefore be longer than 1055
 tracking samples.
+
+Due blocks are compared as 32-bit numbers. An entry due exactly a multiple of
+2^32 blocks after the last one applied of its parity, with the same ``seq``, is
+taken as applied. That needs a channel to run with no correction of one parity
+for 2^32 blocks (about 2.5 days on L1 and 1.2 days on L5).
 
 Registers
 ---------
