@@ -140,11 +140,11 @@ block k when all of these hold:
   the same test as for commands).
 
 The lane needs the due block as well as ``seq`` because ``seq`` counts the
-entries of both parities. When a run of 256 corrections of one parity comes
-between two of the other (code periods within about 1/255 of a block of an even
-number of blocks do this), the second entry of that parity has the same ``seq``
-as the first. Within a run the due blocks of a channel's entries never repeat,
-because at most one code epoch falls in a block.
+entries of both parities. When 255 corrections of one parity come between two
+of the other, the second entry of that parity has the same ``seq`` as the
+first. Integrations whose length is within about 1/255 of a block of an even
+number of blocks do this. Within a run the due blocks of a channel's entries
+never repeat, because at most one code epoch falls in a block.
 
 No correction is applied at a START block. A dump leaves the lane at least 1,000
 cycles before the lane looks up the channel's correction for the block after
