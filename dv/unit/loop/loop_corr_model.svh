@@ -3,8 +3,8 @@
 // We keep the truth as a residual against the prediction, so that the large
 // prediction phase cancels exactly and only the offset part of the carrier NCO
 // has to be integrated. The offset part and the code NCO follow the NCO rules
-// bit for bit at block granularity, and corrections are added at the start of
-// their due block as a lane adds them.
+// bit for bit at block granularity. Corrections are looked up at every block
+// start and applied by the correlator's rule, on time or late.
 
 class loop_corr_model;
 
@@ -45,16 +45,19 @@ class loop_corr_model;
   real switch_hz;
   bit switch_done;
 
-  // correction waiting for its block
-  bit pending;
-  bit [191:0] pending_entry;
-  bit [7:0] last_seq;
+  // run of the START, the channel's table entries as the lane's lookups see
+  // them, and the last entry applied of each parity
+  bit [7:0] channel_run;
+  bit [191:0] table_entry[2];
+  bit applied[2];
+  bit [7:0] applied_seq[2];
+  bit [31:0] applied_block[2];
 
   // last dump
   real mean_error;
   real mean_tau;
 
-  function new(real cn0, real df0, real dphi0, real tau0, int sym);
+  function new(real cn0, real df0, real dphi0, real tau0, int sym, bit [7:0] run);
     cn0_dbhz = cn0;
     sigma = 1048576.0;
     amp = sigma * $sqrt(2.0 * (10.0 ** (cn0 / 10.0)) * (1023.0 / 1.023e6));
@@ -75,8 +78,13 @@ class loop_corr_model;
     switch_sample = -1;
     switch_hz = 0.0;
     switch_done = 0;
-    pending = 0;
-    last_seq = 0;
+    channel_run = run;
+    for (int p = 0; p < 2; p++) begin
+      table_entry[p] = '0;
+      applied[p] = 0;
+      applied_seq[p] = 0;
+      applied_block[p] = 0;
+    end
     code_rate = rate_now();
   endfunction
 
@@ -88,13 +96,37 @@ class loop_corr_model;
     return (G_NOM + longint'(product >>> 64) + code_dll) & ((longint'(1) << 40) - 1);
   endfunction
 
-  // A lane's view of a correction entry read at context load
-  function void offer(bit [191:0] entry, bit [7:0] run);
-    if (entry[15:8] == run && entry[7:0] != last_seq) begin
-      pending = 1;
-      pending_entry = entry;
-      last_seq = entry[7:0];
-    end
+  // An entry the loop has written, in the table slot of its due block's parity
+  function void offer(bit [191:0] entry);
+    table_entry[entry[`CPG_CORR_BLOCK_LSB]] = entry;
+  endfunction
+
+  // Lookup at the first sample of block k, with the lane's rule. SEQ alone is not
+  // enough to tell an entry already applied, because it counts the entries of both
+  // parities and can come round to the same value within one parity.
+  function bit take_correction(longint k, output bit late);
+    bit [191:0] entry;
+    bit [31:0] due;
+    bit [31:0] lead;
+    int p;
+    p = int'(k & 1);
+    entry = table_entry[p];
+    due = entry[`CPG_CORR_BLOCK];
+    lead = due - 32'(k);
+    late = 0;
+    if (entry[`CPG_CORR_RUN] != channel_run) return 0;
+    if (applied[p] && entry[`CPG_CORR_SEQ] == applied_seq[p] && due == applied_block[p]) return 0;
+    if (!lead[31] && lead != 0) return 0;
+
+    freq_off = freq_off + longint'(entry[`CPG_CORR_DFREQ]);
+    rate_off = rate_off + longint'($signed(entry[`CPG_CORR_DRATE]));
+    code_dll = longint'(32'(code_dll + longint'($signed(entry[`CPG_CORR_DCODE]))));
+    code_dll = longint'($signed(code_dll[31:0]));
+    applied[p] = 1;
+    applied_seq[p] = entry[`CPG_CORR_SEQ];
+    applied_block[p] = due;
+    late = (lead != 0);
+    return 1;
   endfunction
 
   function bit data_bit(int q);
@@ -147,6 +179,8 @@ class loop_corr_model;
     bit [751:0] d;
     longint v[12];
     bit epoch;
+    bit late;
+    bit late_corr;
 
     re = 0.0;
     im = 0.0;
@@ -154,15 +188,10 @@ class loop_corr_model;
     tau_sum = 0.0;
     start = sample;
     epoch = 0;
+    late_corr = 0;
     while (!epoch) begin
       if (sample % 1024 == 0) begin
-        if (pending && pending_entry[47:16] == 32'(sample >> 10)) begin
-          freq_off = freq_off + longint'(pending_entry[111:48]);
-          rate_off = rate_off + longint'($signed(pending_entry[159:112]));
-          code_dll = longint'(32'(code_dll + longint'($signed(pending_entry[191:160]))));
-          code_dll = longint'($signed(code_dll[31:0]));
-          pending  = 0;
-        end
+        if (take_correction(sample >> 10, late)) late_corr |= late;
         code_rate = rate_now();
       end
       if (!switch_done && switch_sample >= 0 && sample == switch_sample) begin
@@ -244,6 +273,7 @@ class loop_corr_model;
     d[541:478] = 64'(sample);
     d[573:542] = 32'(sample >> 10);
     d[591:574] = flags;
+    d[574+`CPG_DFLAG_LATE_CORR] = flags[`CPG_DFLAG_LATE_CORR] | late_corr;
     d[655:592] = freq_off;
     d[719:656] = rate_off;
     d[751:720] = code_dll[31:0];

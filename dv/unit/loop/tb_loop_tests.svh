@@ -406,7 +406,8 @@ task automatic closed_loop(input int c, input real cn0_dbhz, input real run_seco
   int count;
   int settle;
   bit [7:0] rn;
-  corr = new(cn0_dbhz, 0.5, 0.05, 0.02, 20);
+  rn = 8'(c + 1);
+  corr = new(cn0_dbhz, 0.5, 0.05, 0.02, 20, rn);
   corr.switch_sample = switch_at;
   corr.switch_hz = switch_hz;
   dumps = int'(run_seconds * 1000.0);
@@ -417,7 +418,6 @@ task automatic closed_loop(input int c, input real cn0_dbhz, input real run_seco
   example_coefficients(k, s);
   set_coefficients(c, k, s, 7680);
   set_control(c, 20, 20, 1'b1, 0);
-  rn = 8'(c + 1);
   command(c, rn, 1, mode, closed_loop_word);
   while (fetch_done[c] == 0) @(negedge clk);
   lane = lane_of(c);
@@ -438,7 +438,7 @@ task automatic closed_loop(input int c, input real cn0_dbhz, input real run_seco
       bit [191:0] entry;
       while (entry_of[c].size() == 0) @(negedge clk);
       entry = entry_of[c].pop_front();
-      corr.offer(entry, rn);
+      corr.offer(entry);
       integ_error = integ_error / 20.0;
       last_error  = integ_error;
       if (n >= settle) begin
