@@ -318,10 +318,14 @@ def resolve_corrections(schedule):
     never applied. An entry is applied at the first lookup of its parity that
     sees it at or after its block, unless a later entry of that parity has
     replaced it by then. Nothing is applied at the START block.
+
+    The lane knows an entry it has applied by its SEQ and due block together.
+    SEQ counts the entries of both parities, so after 256 entries of one parity
+    the next of the other can carry the SEQ last applied from its own.
     """
     applied = {}
     entries = schedule.corrections
-    last_seq = {}
+    last_applied = {}
     candidates = []
     for number, correction in enumerate(entries):
         block = correction_block(correction, schedule.start_block + 1)
@@ -336,9 +340,10 @@ def resolve_corrections(schedule):
         correction = entries[number]
         if held is not correction or correction.run != schedule.run:
             continue
-        if signed32(correction.block - block) > 0 or last_seq.get(parity) == correction.seq:
+        identity = (wrap(correction.seq, 8), wrap(correction.block, 32))
+        if signed32(correction.block - block) > 0 or last_applied.get(parity) == identity:
             continue
-        last_seq[parity] = correction.seq
+        last_applied[parity] = identity
         applied[block] = (correction, block > correction.block)
     return applied
 
