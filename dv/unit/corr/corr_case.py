@@ -115,8 +115,8 @@ class Channel:
         self.running = False
         self.run = 0
         self.cmd_seq = 0
-        # last SEQ applied from each parity of the due block, None when none in this run
-        self.corr_seq = [None, None]
+        # SEQ and due block of the last entry applied from each parity, None when none in this run
+        self.corr_last = [None, None]
         self.start_late = False
         # per-sample streams of the current life, indexed by sample
         self.replica = {}
@@ -307,7 +307,7 @@ class Lane:
                 chan.run = cmd["run"]
                 chan.start_late = (k != cmd["block"])
                 chan.load_state(cmd["state"])
-                chan.corr_seq = [None, None]
+                chan.corr_last = [None, None]
                 chan.start_sample = BLOCK * k
                 chan.stop_sample = None
                 chan.next_point = BLOCK * k
@@ -333,12 +333,12 @@ class Lane:
             entries = [(vis, c) for vis, c in case.ctab.get(ch, []) if c["block"] & 1 == parity]
             corr = self.visible(entries, k)
             if (corr is not None and corr["run"] == chan.run and
-                    corr["seq"] != chan.corr_seq[parity] and
+                    (corr["seq"] & 0xFF, corr["block"] & M32) != chan.corr_last[parity] and
                     signed(corr["block"] - k, 32) <= 0):
                 chan.Fo = signed(chan.Fo + corr["dF"], 64)
                 chan.Ro = signed(chan.Ro + corr["dR"], 64)
                 chan.Gdll = signed(chan.Gdll + corr["dG"], 32)
-                chan.corr_seq[parity] = corr["seq"]
+                chan.corr_last[parity] = (corr["seq"] & 0xFF, corr["block"] & M32)
                 case.applied.append((ch, k, corr["seq"]))
                 if k != corr["block"]:
                     marks |= 1 << DF_LATE_CORR
