@@ -615,6 +615,108 @@ def case_late_correction_replaced_late_l5():
     return case, corners
 
 
+def seq_parity(case, late):
+    """An entry that repeats the SEQ last applied from its parity, 256 entries later.
+
+    SEQ goes up by one for every entry the loop writes, whichever parity. The
+    first entry of the run (SEQ 1) is of one parity, the next 255 (SEQ 2 to 255,
+    then 0) are of the other, so the next entry of the first parity has SEQ 1
+    again with a later due block. It is written before the lookup of its due
+    block b, or after it when late is set, and is then applied at b + 2.
+    """
+    start = case.first_block
+    run = case.schedule.run
+    first, repeat = start + 3, start + 5
+    scale = 2 if case.target.band == BAND_L1 else 1
+    corrections = [Correction(seq=1, run=run, block=first, dfreq=3 << 40, drate=-(5 << 24), dcode=2100,
+                              visible_block=first - 1)]
+
+    # The other parity's 255 entries are written back to back before its lookup
+    # of block first + 1, so the lane sees only the last one (SEQ 0). They stand
+    # for the corrections of the 500 or so blocks a loop would take, and their
+    # due blocks go up by two as the loop's would.
+    others = 255
+    for number in range(others):
+        corrections.append(Correction(seq=wrap(2 + number, 8), run=run,
+                                      block=first + 1 - 2 * (others - 1 - number),
+                                      dfreq=(-1) ** number * ((number + 1) << 30), drate=(number + 1) << 20,
+                                      dcode=-(number + 1), visible_block=first))
+
+    # SEQ 1 again, then the entries that follow it in the loop's order
+    visible = repeat + 1 if late else repeat - 1
+    corrections += [
+        Correction(seq=1, run=run, block=repeat, dfreq=-(7 << 39), drate=9 << 26, dcode=-3300,
+                   visible_block=visible),
+        Correction(seq=2, run=run, block=repeat + 1, dfreq=5 << 38, drate=-(3 << 25), dcode=700,
+                   visible_block=max(visible, repeat)),
+        Correction(seq=3, run=run, block=repeat + 3, dfreq=-(11 << 37), drate=1 << 27, dcode=-950,
+                   visible_block=repeat + 2),
+        Correction(seq=4, run=run, block=repeat + 6, dfreq=13 << 36, drate=-(7 << 22), dcode=420,
+                   visible_block=repeat + 5),
+    ]
+    case.schedule.corrections = corrections
+
+    # measurement epochs at b, b + 2 and b + 4, so their snapshots carry the flags
+    case.epochs = [(80 + number, scale * (BLOCK * (repeat + 2 * number) + 300 + 100 * number))
+                   for number in range(3)]
+    again, other, later, last = corrections[-4:]
+    corners = [("loop_seq", corrections), ("same_seq", corrections[0], again),
+               ("exact", first, corrections[0]), ("exact", first + 1, corrections[others]),
+               ("exact", repeat + 1, other), ("exact", repeat + 3, later), ("exact", repeat + 6, last),
+               ("ignored", repeat + 4), ("ignored", repeat + 5)]
+    if late:
+        return corners + [("ignored", repeat), ("exact", repeat + 2, again), ("late", {repeat + 2})]
+    return corners + [("exact", repeat, again), ("ignored", repeat + 2), ("late", set())]
+
+
+def seq_parity_case(name, band, late):
+    rng = np.random.default_rng(26)
+    if band == BAND_L1:
+        start = 360000
+        case = base_case(name, BAND_L1, codes.random_code(150, rng), 26, start, 16, doppler=-1180.0,
+                         rate=0.3, channel_id=16, spacing=(2, 5))
+    else:
+        # an odd START block, so the repeated SEQ is of even due blocks here and of odd ones on L1
+        start = 2060001
+        case = base_case(name, BAND_L5, codes.random_code(1023, rng), 27, start, 16,
+                         doppler=1960.0, rate=-0.2, channel_id=33, spacing=(1, 3))
+    corners = seq_parity(case, late)
+    return case, corners
+
+
+def case_correction_seq_parity():
+    case, corners = seq_parity_case("correction_seq_parity", BAND_L1, False)
+    case.description = """A random 150-chip code, three blocks a period. The first correction of
+    the run (SEQ 1) is applied at first+3, then 255 entries of the other parity
+    (SEQ 2 to 255 and 0), of which the lane sees the last at first+4. The next entry
+    of the first parity has SEQ 1 again and is due at first+5. It is written before
+    the lookup of first+5, is applied there, and is not taken again at first+7."""
+    return case, corners
+
+
+def case_correction_seq_parity_l5():
+    case, corners = seq_parity_case("correction_seq_parity_l5", BAND_L5, False)
+    case.description = """correction_seq_parity on an L5 channel with a random 1023-chip code, four
+    blocks a period, started at an odd block."""
+    return case, corners
+
+
+def case_correction_seq_parity_late():
+    case, corners = seq_parity_case("correction_seq_parity_late", BAND_L1, True)
+    case.description = """correction_seq_parity with the entry of repeated SEQ written after the
+    lookup of first+5. The entry applied at first+3 is still in the table at that
+    lookup and is not taken again. The new entry is applied late at first+7 and
+    flagged LATE_CORR."""
+    return case, corners
+
+
+def case_correction_seq_parity_late_l5():
+    case, corners = seq_parity_case("correction_seq_parity_late_l5", BAND_L5, True)
+    case.description = """correction_seq_parity_late on an L5 channel with a random 1023-chip code,
+    started at an odd block."""
+    return case, corners
+
+
 CASES = {
     "epoch_block_edges": case_epoch_block_edges,
     "dump_across_blocks": case_dump_across_blocks,
@@ -635,6 +737,10 @@ CASES = {
     "late_correction_kept_l5": case_late_correction_kept_l5,
     "late_correction_replaced_l5": case_late_correction_replaced_l5,
     "late_correction_replaced_late_l5": case_late_correction_replaced_late_l5,
+    "correction_seq_parity": case_correction_seq_parity,
+    "correction_seq_parity_l5": case_correction_seq_parity_l5,
+    "correction_seq_parity_late": case_correction_seq_parity_late,
+    "correction_seq_parity_late_l5": case_correction_seq_parity_late_l5,
 }
 
 
@@ -676,6 +782,20 @@ def check_corners(case, corners, channel, dumps):
                       signed(entry.dcode, 32))
             if moved != wanted:
                 errors.append(f"block {value} does not apply exactly the entry of SEQ {entry.seq}")
+        if kind == "loop_seq":
+            # every entry one SEQ up on the one written before it, as the loop counts
+            steps = {wrap(later.seq - earlier.seq, 8) for earlier, later in zip(value, value[1:])}
+            if value[0].seq != 1 or steps != {1}:
+                errors.append("SEQ does not count up by one from 1 in the order written")
+        if kind == "same_seq":
+            # the same SEQ and parity, with no entry of that parity written between them
+            entries = case.schedule.corrections
+            between = entries[entries.index(value) + 1:entries.index(rest[0])]
+            if (rest[0].seq != value.seq or (rest[0].block - value.block) & 1 or
+                    rest[0].block == value.block or
+                    any((entry.block - value.block) & 1 == 0 for entry in between)):
+                errors.append(f"the entry due at {rest[0].block} does not repeat the SEQ of the one "
+                              f"due at {value.block} after entries of the other parity alone")
         if kind == "late" and set(channel.late_corrections) != value:
             errors.append(f"late corrections at {sorted(channel.late_corrections)}, "
                           f"expected {sorted(value)}")

@@ -418,8 +418,8 @@ module tb_corr;
     logic [63:0] secondary[0:`CPG_CODE_WORDS_SECONDARY-1];
     logic [`CPG_CMD_W-1:0] command[0:0];
     logic [`CPG_SEG_W-1:0] segments[0:255];
-    logic [`CPG_CORR_W-1:0] corrections[0:255];
-    logic [31:0] corr_visible[0:255];
+    logic [`CPG_CORR_W-1:0] corrections[0:1023];
+    logic [31:0] corr_visible[0:1023];
     logic [63:0] blocks[0:4095];
     logic [`CPG_DUMP_W-1:0] dumps[0:1023];
     logic [`CPG_SNAP_W-1:0] snaps[0:1023];
@@ -456,6 +456,12 @@ module tb_corr;
     nsnap         = int'(params[15]);
     nsample       = int'(params[16]);
     sample_cycles = 2;
+    if (ncorr > $size(corrections) || nseg > $size(segments)) begin
+      $error("lane case %s has %0d corrections and %0d segments, more than the testbench holds", dir,
+             ncorr, nseg);
+      $display("RESULT: FAIL");
+      $finish;
+    end
     lanes_used.push_back(ch < 24 ? ch / 12 : 2 + (ch - 24) / 6);
     tcfg[ch] = tcfg_word[0];
     for (int w = 0; w < `CPG_CODE_WORDS_PRIMARY; w++) code_mem[code_key(ch, 0, w)] = primary[w];

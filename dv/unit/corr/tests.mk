@@ -336,3 +336,30 @@ corr_model_late_correction_replaced_late_l5_FILES := dv/unit/corr/files.f
 corr_model_late_correction_replaced_late_l5_TOP := tb_corr_l5
 corr_model_late_correction_replaced_late_l5_ARGS := +model_case=late_correction_replaced_late_l5 +root=$(abspath .)
 corr_model_late_correction_replaced_late_l5_SEED := 51
+
+# An entry whose SEQ repeats the last applied of its parity after 255 entries of the other,
+# on time and written after the lookup of its due block
+
+TESTS += corr_model_correction_seq_parity
+corr_model_correction_seq_parity_FILES := dv/unit/corr/files.f
+corr_model_correction_seq_parity_TOP := tb_corr
+corr_model_correction_seq_parity_ARGS := +model_case=correction_seq_parity +root=$(abspath .)
+corr_model_correction_seq_parity_SEED := 52
+
+TESTS += corr_model_correction_seq_parity_l5
+corr_model_correction_seq_parity_l5_FILES := dv/unit/corr/files.f
+corr_model_correction_seq_parity_l5_TOP := tb_corr_l5
+corr_model_correction_seq_parity_l5_ARGS := +model_case=correction_seq_parity_l5 +root=$(abspath .)
+corr_model_correction_seq_parity_l5_SEED := 53
+
+TESTS += corr_model_correction_seq_parity_late
+corr_model_correction_seq_parity_late_FILES := dv/unit/corr/files.f
+corr_model_correction_seq_parity_late_TOP := tb_corr
+corr_model_correction_seq_parity_late_ARGS := +model_case=correction_seq_parity_late +root=$(abspath .)
+corr_model_correction_seq_parity_late_SEED := 54
+
+TESTS += corr_model_correction_seq_parity_late_l5
+corr_model_correction_seq_parity_late_l5_FILES := dv/unit/corr/files.f
+corr_model_correction_seq_parity_late_l5_TOP := tb_corr_l5
+corr_model_correction_seq_parity_late_l5_ARGS := +model_case=correction_seq_parity_late_l5 +root=$(abspath .)
+corr_model_correction_seq_parity_late_l5_SEED := 55
