@@ -565,6 +565,40 @@ In every one of them the NCO state is compared bit for bit as in the other
 lane tests, so a late entry applied where it should not be, or a replacement
 missed, changes the state at ``b + 2``.
 
+The lane knows the last entry it applied of each parity by its ``SEQ`` and due
+block, because ``SEQ`` counts the corrections of both parities. In the next
+tests the run's first correction (``SEQ`` 1) is due at ``first + 3``. Then 255
+entries of the other parity (``SEQ`` 2 to 255 and 0) are written together
+before that parity's lookup of ``first + 4``, so the lane sees only the last
+one. The next entry of the first parity has ``SEQ`` 1 again and is due at
+``b`` = ``first + 5``. Three more entries follow, due at ``b + 1``, ``b + 3``
+and ``b + 6``. Every entry's ``SEQ`` is one more than that of the entry written
+before it, as the loop counts them, and the case fails to build otherwise. The
+L1 cases start at an even block and the L5 cases at an odd one, so the repeated
+``SEQ`` is of odd due blocks on L1 and of even ones on L5. Measurement epochs
+fall in blocks ``b``, ``b + 2`` and ``b + 4``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``corr_model_correction_seq_parity`` and ``_l5``
+     - The entry is written before the lookup of ``b`` and applied at ``b``.
+       It is still in the table at ``b + 2`` and ``b + 4`` and is not applied
+       there again, and ``LATE_CORR_COUNT`` stays 0.
+   * - ``corr_model_correction_seq_parity_late`` and ``_l5``
+     - The entry is written after the lookup of ``b``. Nothing is applied at
+       ``b``, where the table still holds the entry applied at ``first + 3``.
+       The new entry is applied at ``b + 2`` with LATE_CORR in the dump and
+       snapshot there, it is not applied again at ``b + 4``, and
+       ``LATE_CORR_COUNT`` is 1.
+
+A lane that compares ``SEQ`` alone never applies the entry, so the NCO state
+at ``b`` (or at ``b + 2`` in the late tests) differs from the model, and the
+late tests also see ``LATE_CORR_COUNT`` 0.
+
 Handover engine and NCO jump
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
