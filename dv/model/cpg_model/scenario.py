@@ -6,7 +6,7 @@ import numpy as np
 
 from . import codes
 from .nco import BAND_L1, BAND_L5, BLOCK, ONE_CHIP, Schedule, wrap
-from .signal import (NOISE_SIGMA, Satellite, aiding_ratio, amplitude, nominal_code_rate, quantize,
+from .signal import (NOISE_SIGMA, TRACK_RATE, Satellite, aiding_ratio, amplitude, nominal_code_rate, quantize,
                      truth_state)
 
 CHUNK = 1 << 20
@@ -38,6 +38,10 @@ class SatelliteSpec:
     # assistance from ring 64 + channel, symbol q carrying data bit q + assist_shift
     assist: bool = False
     assist_shift: int = 0
+    # KAID and G_nom of the channel's target in place of the band's reset
+    # values. With its own G_nom the code runs at exactly that rate.
+    k_aid: int = None
+    g_nom: int = None
 
     def satellite(self):
         rng = np.random.default_rng(self.code_seed)
@@ -47,12 +51,13 @@ class SatelliteSpec:
             code = codes.random_code(self.code_length, rng)
         secondary = codes.random_code(self.secondary_length, rng) if self.secondary_length else None
         data = codes.random_code(DATA_BITS, rng) if self.data else None
+        chip_rate = 0.0 if self.g_nom is None else self.g_nom * TRACK_RATE[self.band] / 2 ** 40
         periods_per_bit = bit_periods(self.band)
         return Satellite(band=self.band, code=code, origin=0, code_phase=self.code_phase,
                          carrier_phase=self.carrier_phase, doppler=self.doppler, rate=self.rate,
                          jerk=self.jerk, secondary=secondary, boc=self.boc, data=data,
                          periods_per_bit=periods_per_bit, cn0=self.cn0, channel=self.channel,
-                         prn=self.prn)
+                         prn=self.prn, chip_rate=chip_rate)
 
 
 @dataclass
@@ -192,9 +197,10 @@ class Scenario:
         from .nco import Target
 
         sat = self.satellites[index]
+        item = self.spec.satellites[index]
         return Target(band=sat.band, code=sat.code, secondary=sat.secondary, boc=sat.boc,
-                      k_aid=aiding_ratio(sat.band),
-                      g_nom=nominal_code_rate(sat.band))
+                      k_aid=aiding_ratio(sat.band) if item.k_aid is None else item.k_aid,
+                      g_nom=nominal_code_rate(sat.band) if item.g_nom is None else item.g_nom)
 
     def start_schedule(self, index, start_block, run, seed_pn):
         target = self.target(index)

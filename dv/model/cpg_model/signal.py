@@ -43,10 +43,16 @@ class Satellite:
     cn0: float = 45.0
     channel: int = 0
     prn: int = 0
+    # chips per second without Doppler, 0 for the band's chip rate
+    chip_rate: float = 0.0
 
     @property
     def length(self):
         return len(self.code)
+
+    @property
+    def code_rate(self):
+        return self.chip_rate or CHIP_RATE[self.band]
 
     def seconds(self, count):
         return (np.asarray(count, dtype=np.float64) - self.origin) / SAMPLE_RATE
@@ -63,7 +69,7 @@ class Satellite:
     def chips(self, count):
         """Unwrapped code phase in chips."""
         t = self.seconds(count)
-        return (self.code_phase + CHIP_RATE[self.band] * t
+        return (self.code_phase + self.code_rate * t
                 + self.carrier_cycles(count) / CARRIER_RATIO[self.band])
 
     def baseband(self, counts):
@@ -188,6 +194,7 @@ def truth_state(satellite, sample, k_aid, g_nom):
     )
     freq = state.freq
     aided = (freq * k_aid) >> 62
-    true_rate = CHIP_RATE[band] / track_rate * (1 + doppler / (CARRIER_RATIO[band] * CHIP_RATE[band]))
+    chip_rate = satellite.code_rate
+    true_rate = chip_rate / track_rate * (1 + doppler / (CARRIER_RATIO[band] * chip_rate))
     state.code_seg = signed(int(round(true_rate * 2 ** 40)) - g_nom - aided, 32)
     return state

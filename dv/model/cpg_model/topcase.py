@@ -144,6 +144,11 @@ def load_codes(script, scenario):
         script.write(base + 0x00, satellite.length)
         script.write(base + 0x04, 0 if satellite.secondary is None else len(satellite.secondary))
         script.write(base + 0x08, int(satellite.boc))
+        if item.k_aid is not None:
+            script.write(base + 0x10, item.k_aid)
+        if item.g_nom is not None:
+            script.write(base + 0x14, item.g_nom)
+            script.write(base + 0x18, item.g_nom >> 32)
         near, far = SPACING[item.band]
         script.write(0x7000 + 32 * target, near | (far << 8))
 

@@ -20,7 +20,11 @@ ASSIST_RING_BASE = 0x03_0000_0000
 ASSIST_RING_SIZE = 8
 ASSIST_WORDS = 4
 
+REG_AVG_CTRL = 0x0400
 REG_LOCK_CTRL = 0x0404
+REG_FL_THRESH = 0x0408
+REG_CL_THRESH = 0x040C
+REG_BS_THRESH = 0x0410
 REG_MM_CTRL = 0x0414
 IRQ_ASSIST_UNDERRUN = 5
 IRQ_WIPE_MISMATCH = 6
@@ -148,6 +152,14 @@ def globals_script(script, spec):
     script.comment("loop settings")
     script.write(REG_LOCK_CTRL, values.pl_ratio | (values.lock_in << 8) | (values.lock_out << 16))
     script.write(REG_MM_CTRL, values.mm_window | (values.mm_thresh << 8))
+    # the others only where the scenario changes them, so that other setups keep their timing
+    defaults = LoopGlobals()
+    averages = ("cn0_avg", "amp_avg", "lock_avg")
+    if any(getattr(values, name) != getattr(defaults, name) for name in averages):
+        script.write(REG_AVG_CTRL, values.cn0_avg | (values.amp_avg << 4) | (values.lock_avg << 8))
+    for address, name in ((REG_FL_THRESH, "fl_thresh"), (REG_CL_THRESH, "cl_thresh"), (REG_BS_THRESH, "bs_thresh")):
+        if getattr(values, name) != getattr(defaults, name):
+            script.write(address, getattr(values, name))
 
 
 def assistance_ring(script, scenario, index):
