@@ -1226,7 +1226,8 @@ module tb_top;
       "stats": test_stats();
       "stats_track": test_stats_track();
       "fe_reset_burst": test_fe_reset_burst();
-      "aiding_records", "aiding_switch", "aiding_restart", "aiding_weak", "corr_consecutive", "run_reuse":
+      "aiding_records", "aiding_switch", "aiding_restart", "aiding_weak", "corr_consecutive", "corr_parity_seq",
+      "run_reuse":
         test_aiding(test_name);
       "mit_tone", "mit_pulses": test_mit_track(test_name.substr(4, test_name.len() - 1));
       "mit_fe_reset": test_mit_fe_reset();

@@ -207,11 +207,13 @@
   // model's timed AIDING, START, STOP and register steps. Ring 132 and the
   // measurement ring are emptied throughout, and the model compares both and
   // the registers read on the way. +aiding_case=<name> runs scenario
-  // aiding_<name> in place of the one the test names.
+  // aiding_<name> in place of the one the test names, and +start_block=<b>
+  // starts the channels in L1 block b instead of four blocks after the setup.
   task automatic test_aiding(input string name);
     logic   [31:0] block;
     logic   [31:0] written;
     longint        start_block;
+    longint        wanted_block;
     string         scenario;
     string         aiding_case;
 
@@ -232,7 +234,13 @@
     u_axil.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
     u_axil.read(REG_BLOCK_L1, block);
     start_block = longint'(block) + 4;
+    if ($value$plusargs("start_block=%d", wanted_block)) begin
+      if (wanted_block < start_block)
+        fail($sformatf("setup ended in L1 block %0d, too late for a START in block %0d", block, wanted_block));
+      start_block = wanted_block;
+    end
     run_model($sformatf("aiding-start --dir . --block %0d", start_block));
+    if (total_errors() != 0) finish();
     run_script("start.txt");
     find_drec_ring();
 

@@ -742,6 +742,23 @@ top_corr_consecutive_l1l5_ARGS := +test=corr_consecutive +reset_sync_edges=2 +ma
 top_corr_consecutive_l1l5_SEED := 152
 top_corr_consecutive_l1l5_TIMEOUT := 900
 
+# A correction due in an odd block after 255 due in even blocks, carrying the
+# SEQ of the last odd one. The channel starts in L1 block 6, for which the
+# scenario places its code epochs.
+TESTS += top_corr_parity_seq_l1
+top_corr_parity_seq_l1_FILES := dv/tb/files_l1.f
+top_corr_parity_seq_l1_TOP := tb_top
+top_corr_parity_seq_l1_ARGS := +test=corr_parity_seq +reset_sync_edges=2 +start_block=6 +max_cycles=14000000
+top_corr_parity_seq_l1_SEED := 181
+top_corr_parity_seq_l1_TIMEOUT := 1200
+
+TESTS += top_corr_parity_seq_l1l5
+top_corr_parity_seq_l1l5_FILES := dv/tb/files_l1l5.f
+top_corr_parity_seq_l1l5_TOP := tb_top
+top_corr_parity_seq_l1l5_ARGS := +test=corr_parity_seq +reset_sync_edges=2 +start_block=6 +max_cycles=8000000
+top_corr_parity_seq_l1l5_SEED := 182
+top_corr_parity_seq_l1l5_TIMEOUT := 1200
+
 TESTS += top_run_reuse_l1
 top_run_reuse_l1_FILES := dv/tb/files_l1.f
 top_run_reuse_l1_TOP := tb_top

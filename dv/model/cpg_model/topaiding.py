@@ -66,9 +66,19 @@ MASKS = {"aiding": 0x1FF, "chan_status": 0x0100FF77, "loop_status": 0x0200FF07, 
          "irq_late_corr": 1 << DEFS["IRQ_LATE_CORR"], "late_corr_count": 0xFFFFFFFF, "corr_status": 0x00FFFF01}
 
 # Scenarios of the correction table and run numbers, outside the aiding_ names
-CORRECTION_SCENARIOS = ("corr_consecutive", "run_reuse")
+CORRECTION_SCENARIOS = ("corr_consecutive", "corr_parity_seq", "run_reuse")
 # a code period of 1,200 tracking samples on both bands, 1.17 blocks
 SHORT_CODE = {BAND_L1: 60, 1: 300}
+
+# corr_parity_seq: a code period of 523,264 / 255 tracking samples, two blocks
+# and 4.016 samples, so 255 periods make 511 blocks. Its channel starts in
+# L1 block 6, and the first whole integration ends on sample 1,022 of block
+# 9 on L1 or block 15 on L5. The next 255 integrations end in even blocks.
+PARITY_CODE = {BAND_L1: 100, 1: 513}
+PARITY_PERIOD = 523264 / 255
+PARITY_CHANNELS = {"l1": 3, "l1l5": 27}
+PARITY_START = 6
+PARITY_EPOCH = {BAND_L1: 9 * 1024 + 1022, 1: 15 * 1024 + 1022}
 
 
 def channel_base(channel):
@@ -158,10 +168,24 @@ def short_code_satellite(rng, channel, cn0):
                          carrier_phase=float(rng.uniform(0, 1)), cn0=cn0, data=False, code_seed=2000 + channel)
 
 
+def parity_seq_satellite(rng, channel):
+    """A static signal on a loaded code whose period is PARITY_PERIOD at the target's own G_nom."""
+    band = channel_band(channel)
+    length = PARITY_CODE[band]
+    item = SatelliteSpec(channel=channel, band=band, code_length=length, carrier_phase=float(rng.uniform(0, 1)),
+                         cn0=55.0, data=False, code_seed=2000 + channel, k_aid=0,
+                         g_nom=round(length * 2 ** 40 / PARITY_PERIOD))
+    # the period boundary half a tracking sample ahead of the epoch sample's centre
+    sample = PARITY_EPOCH[band]
+    return place_code(item, 2 * sample - 0.5 if band == BAND_L1 else sample - 0.5, 100 * length)
+
+
 def correction_spec(name, build, seed, length_ms):
-    """Integrations ending in consecutive blocks, and run numbers reused after 256 STARTs."""
+    """Integrations ending in consecutive blocks, a SEQ that comes back at one parity, and run numbers
+    reused after 256 STARTs."""
     rng = np.random.default_rng(seed if seed is not None else 23)
     l5 = build == "l1l5"
+    fields = {}
     if name == "corr_consecutive":
         # every channel FLL_PLL from its START, one integration a code period
         channels = [0] + ([24] if l5 else [])
@@ -169,6 +193,13 @@ def correction_spec(name, build, seed, length_ms):
                                  100 * SHORT_CODE[channel_band(channel)]) for channel in channels]
         milliseconds = 4
         corner = dict(mode=MODE_FLL_PLL, short_codes=True, stop_window=True)
+    elif name == "corr_parity_seq":
+        # PLL only, no DLL, and CL_THRESH 0 so that the channel is never LOST
+        channels = [PARITY_CHANNELS[build]]
+        satellites = [parity_seq_satellite(rng, channel) for channel in channels]
+        milliseconds = 28 if channel_band(channels[0]) == BAND_L1 else 15
+        corner = dict(mode=MODE_PLL, short_codes=True, stop_window=True, start_block=PARITY_START)
+        fields = dict(dll_bw=0.0, loop_globals=dict(cl_thresh=0))
     else:
         # channel 0 first starts after 255 STARTs, channel 1 runs, stops and
         # starts again 256 STARTs later, and L5 channels 24 and 25 do the same
@@ -183,7 +214,7 @@ def correction_spec(name, build, seed, length_ms):
         milliseconds = length_ms
     corner.update(kind=name, words={str(channel): AID_RECORD for channel in channels})
     return ScenarioSpec(name=name, build=build, seed=int(rng.integers(1, 1 << 30)), counts=40920 * milliseconds,
-                        satellites=satellites, corner=corner)
+                        satellites=satellites, corner=corner, **fields)
 
 
 def truth_segment(scenario, index, sample, error_hz=0.0):
@@ -401,7 +432,7 @@ def make_plan(spec, scenario, start_block):
         planner.add(lose, "global", REG_CL_THRESH, 0xFFFF, "cl_thresh")
         planner.reads(last, ("chan_status", "loop_status", "lstat", "aiding", "mismatches", "losses", "irq"))
         planner.stop_all(planner.quiet(last + 1))
-    elif kind == "corr_consecutive":
+    elif kind in ("corr_consecutive", "corr_parity_seq"):
         # Dumps come in nearly every block, so the STOP meets some in the
         # lane or the loop. BLOCK_L1 is read back after the STOPs to bound
         # which of them the loop may still have taken (see stop_window).
@@ -454,11 +485,14 @@ def channel_configs(spec, start_block):
             symbols[item.channel] = [pattern[number % len(pattern)] for number in range(128 * ASSIST_WORDS)]
             config = LoopChannelConfig(**{**config.__dict__, "assist_en": True, "sym_len": 1,
                                           "assist_start": wrap(schedule.state.period + 1, 32)})
-        if spec.corner.get("mode") == MODE_FLL_PLL:
-            # filters designed for the real code period, with an FLL
+        mode = spec.corner.get("mode")
+        if mode == MODE_FLL_PLL or spec.corner.get("short_codes"):
+            # filters designed for the real code period, with an FLL in FLL_PLL
+            satellite = item.satellite()
             rate = TRACK_RATE[item.band]
-            period = item.satellite().length / (1.023e6 if item.band == BAND_L1 else 10.23e6)
-            fields = coefficients(spec.pll_bw, 5.0, spec.dll_bw, spec.int_len * period, rate, 0.4)
+            period = satellite.length / satellite.code_rate
+            fields = coefficients(spec.pll_bw, 5.0 if mode == MODE_FLL_PLL else 0.0, spec.dll_bw,
+                                  spec.int_len * period, rate, 0.4)
             config = LoopChannelConfig(**{**config.__dict__, **fields})
         configs[item.channel] = config
     return configs, symbols
@@ -481,6 +515,9 @@ def wrong_assist_ring(script, channel, symbols):
 def write_scripts(folder, start_block):
     """start.txt (rings and START of every channel) and run.txt (the timed steps)."""
     spec = ScenarioSpec.load(os.path.join(folder, "scenario.json"))
+    wanted = spec.corner.get("start_block")
+    if wanted is not None and start_block != wanted:
+        raise SystemExit(f"scenario {spec.name} is placed for a START in L1 block {wanted}, not {start_block}")
     scenario = Scenario(spec)
     orbitals, steps = make_plan(spec, scenario, start_block)
     configs, symbols = channel_configs(spec, start_block)
@@ -1024,7 +1061,45 @@ def measurement_cases(model, records_path, first_epoch):
     return [(f"epoch {epoch}", name, mine, theirs) for epoch, name, mine, theirs in cases]
 
 
-def corner_cases(model):
+def parity_seq_cases(model, records):
+    """A correction whose SEQ equals that of the last one applied at its parity, applied, and seen."""
+    cases = []
+    notes = []
+    for channel, runs in model.runs.items():
+        run = runs[0]
+        nco = run.tracked.nco
+        where = f"channel {channel}"
+        applied = sorted((block, correction) for block, (correction, _) in nco.corrections.items()
+                         if block < nco.next_block)
+        last = {}
+        repeats = []
+        for block, correction in applied:
+            if block & 1 in last and last[block & 1][1].seq == correction.seq:
+                first = last[block & 1][0]
+                between = sum(1 for other, _ in applied if first < other < block and (other - block) & 1)
+                repeats.append((last[block & 1][1], correction, between))
+            last[block & 1] = (block, correction)
+        mine = [record for record in records if record.channel == channel]
+        notes.append(f"{where} {len(run.loop.records)} integrations, {len(applied)} corrections applied, "
+                     f"{len(mine)} records compared, late corrections at {sorted(nco.late_corrections)}")
+        for before, after, between in repeats:
+            shown = [record.block for record in mine if record.block >= after.block]
+            notes.append(f"{where} SEQ {after.seq} due at block {after.block} (dF {after.dfreq:#x}) follows SEQ "
+                         f"{before.seq} due at block {before.block}, {between} corrections of the other parity "
+                         f"between, first record after it from block {shown[0] if shown else None}")
+        seen = [after for _, after, between in repeats
+                if between == 255 and after.dfreq and any(record.block >= after.block for record in mine)]
+        if not seen:
+            cases.append((where, "a correction with the SEQ last applied at its parity, after 255 of the other",
+                          "applied with dF not 0 and a record compared after it", f"{len(repeats)} repeats"))
+        if nco.late_corrections:
+            cases.append((where, "late corrections in the model", "none", sorted(nco.late_corrections)))
+        if len(mine) < 258:
+            cases.append((where, "records compared", "258 or more", len(mine)))
+    return cases, notes
+
+
+def corner_cases(model, records=()):
     """What the scenario is built to show, in the model's own run."""
     kind = model.spec.corner["kind"]
     cases = []
@@ -1118,6 +1193,10 @@ def corner_cases(model):
             notes.append(f"channel {channel} {len(blocks)} integrations, {pairs} in consecutive blocks")
             if pairs < 4:
                 cases.append((f"channel {channel}", "integrations ending in consecutive blocks", "4 or more", pairs))
+    if kind == "corr_parity_seq":
+        more, lines = parity_seq_cases(model, records)
+        cases += more
+        notes += lines
     if kind == "run_reuse":
         # a restarted channel comes 256 STARTs after its first run, which
         # wrote corrections, and a late one 256 STARTs after the reset
@@ -1156,7 +1235,7 @@ def check(folder, start_block, disc_path, meas_path, regs_path, first_epoch):
     cases += register_cases(model, regs_path)
     if model.spec.corner.get("measure"):
         cases += measurement_cases(model, meas_path, first_epoch)
-    cases += corner_cases(model)
+    cases += corner_cases(model, records)
     report = os.path.join(folder, "check.txt")
     with open(report, "w") as handle:
         handle.write(f"{len(records)} records expected\n")
