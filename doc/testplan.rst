@@ -1553,10 +1553,11 @@ signal, several minutes of coverage simulation per millisecond.
 Correction table and run numbers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Two more tests run on the aiding scenarios' steps and ``aiding-check``, with
-scenarios of their own (``corr_consecutive`` and ``run_reuse``). Every channel
-starts in FLL_PLL with its filters designed for its real code period and
-writes a discriminator record of every integration.
+Three more tests run on the aiding scenarios' steps and ``aiding-check``, with
+scenarios of their own (``corr_consecutive``, ``corr_parity_seq`` and
+``run_reuse``). Every channel starts in FLL_PLL (PLL in ``corr_parity_seq``)
+with its filters designed for its real code period and writes a discriminator
+record of every integration.
 
 .. list-table::
    :header-rows: 1
@@ -1585,6 +1586,24 @@ writes a discriminator record of every integration.
        it. ``RECORDS`` must equal the entries found in the ring and
        ``RECORDS_LOST`` must be 0. The model run must hold at least four
        pairs in consecutive blocks per channel.
+   * - ``top_corr_parity_seq``
+     - One channel, 3 in the L1 build and L5 channel 27 in the L1/L5 build,
+       tracks a static loaded code at 55 dB-Hz, no data, with ``K_AID`` 0
+       and ``CODE_NOM`` set so that a code period is 523,264 / 255 tracking
+       samples (100 chips on L1, 513 on L5). That is two blocks and 4.016
+       samples, so 255 periods make 511 blocks. PLL only, DLL gains 0,
+       ``CL_THRESH`` 0, ``INT_LEN`` 1, START in L1 block 6
+       (``+start_block``). The first whole integration ends on sample 1,022
+       of block 9 (L1) or 15 (L5) and the next 255 end in even blocks, so
+       the loop's ``SEQ`` wraps and the next correction of an odd block, due
+       at block 525 (L1) or 531 (L5), carries ``SEQ`` 1 again. About 28 ms
+       and 273 records on L1, 15 ms and 288 records on L5.
+     - Every record, register and the STOP window as in
+       ``top_corr_consecutive``. The model run must also apply that
+       correction with ``dF`` not 0 after 255 of the other parity, compare a
+       record after it and at least 258 in all, and have no late correction.
+       A lane that compares only ``SEQ`` skips the correction, so ``FREQ_O``
+       and ``RATE_O`` differ in every record from its due block on.
    * - ``top_run_reuse_l1``
      - Channel 1 starts as run 1, writes corrections for about 4 ms and
        stops. Channel 1 and then channel 0, which has had no START since the
@@ -1606,10 +1625,18 @@ writes a discriminator record of every integration.
      - The checks of ``top_run_reuse_l1`` for all four channels, with run 3
        for channels 1 and 25 and run 1 for channels 0 and 24.
 
-In both tests the measurement record entries of a channel are compared with
-the model's snapshots, LATE_CORR flag included, and the check fails if the new
-run of any channel has no entry in the records compared (two per channel with
-the seeds in the tests) or if the model flags one of them LATE_CORR. No
+Both ``top_corr_parity_seq`` tests were run on the lane of the earlier rule,
+which compared ``SEQ`` only. Both failed on ``FREQ_O`` and ``RATE_O`` of every
+record from block 525 (L1) or 531 (L5) on, with no other field different. On
+the current lane every record equals the model's, but the correlator checker's
+``corr_once_per_run`` assertion fires at that correction ("applied 1, the rules
+say 0"), so the tests fail until the checker's rule includes the due block.
+
+In both ``top_run_reuse`` tests the measurement record entries of a channel
+are compared with the model's snapshots, LATE_CORR flag included, and the check
+fails if the new run of any channel has no entry in the records compared (two
+per channel with the seeds in the tests) or if the model flags one of them
+LATE_CORR. No
 top-level test makes a late correction. By the loop and correlator
 specifications no traffic at the top's ports can make the loop miss its
 1,000-cycle budget, so a set LATE_CORR flag is checked only in the correlator
