@@ -1659,13 +1659,6 @@ record of every integration.
      - The checks of ``top_run_reuse_l1`` for all four channels, with run 3
        for channels 1 and 25 and run 1 for channels 0 and 24.
 
-Both ``top_corr_parity_seq`` tests were run on the lane of the earlier rule,
-which compared ``SEQ`` only. Both failed on ``FREQ_O`` and ``RATE_O`` of every
-record from block 525 (L1) or 531 (L5) on, with no other field different. On
-the current lane every record equals the model's, but the correlator checker's
-``corr_once_per_run`` assertion fires at that correction ("applied 1, the rules
-say 0"), so the tests fail until the checker's rule includes the due block.
-
 In both ``top_run_reuse`` tests the measurement record entries of a channel
 are compared with the model's snapshots, LATE_CORR flag included, and the check
 fails if the new run of any channel has no entry in the records compared (two

@@ -320,7 +320,7 @@ def resolve_corrections(schedule):
     replaced it by then. Nothing is applied at the START block.
 
     The lane knows an entry it has applied by its SEQ and due block together.
-    SEQ counts the entries of both parities, so after 256 entries of one parity
+    SEQ counts the entries of both parities, so after 255 entries of one parity
     the next of the other can carry the SEQ last applied from its own.
     """
     applied = {}
