@@ -517,7 +517,7 @@ module cpg_corr_lane_dp_chk (
 
 endmodule
 
-// Prep: a correction is applied once per run, in its own run, once due
+// Prep: a correction is applied once per table value and run, in its own run, once due
 module cpg_corr_prep_chk #(
     parameter NUM_CH = 12,
     parameter CH_AW  = 4
@@ -541,32 +541,40 @@ module cpg_corr_prep_chk #(
     input                            seen_odd_end,
     input [          `CPG_SEQ_W-1:0] seq_even_end,
     input [          `CPG_SEQ_W-1:0] seq_odd_end,
+    input [        `CPG_BLOCK_W-1:0] corr_block_even_end,
+    input [        `CPG_BLOCK_W-1:0] corr_block_odd_end,
     input [              NUM_CH-1:0] running,
     input [   NUM_CH*`CPG_RUN_W-1:0] run
 );
 
-  // The stored SEEN and SEQ of each channel and parity as the rules leave them. A
-  // channel is followed from the context write of its START, because the RAM holds
-  // nothing before.
+  // The stored SEEN, SEQ and due block of each channel and parity as the rules leave
+  // them. A channel is followed from the context write of its START, because the RAM
+  // holds nothing before.
   bit model_valid[NUM_CH];
   bit model_seen[NUM_CH][2];
   logic [`CPG_SEQ_W-1:0] model_seq[NUM_CH][2];
+  logic [`CPG_BLOCK_W-1:0] model_block[NUM_CH][2];
   bit expect_reg;
 
   wire parity = block_reg[0];
-  wire [`CPG_BLOCK_W-1:0] lead = corr_reg[`CPG_CORR_BLOCK] - block_reg[`CPG_BLOCK_W-1:0];
+  wire [`CPG_BLOCK_W-1:0] corr_block = corr_reg[`CPG_CORR_BLOCK];
+  wire [`CPG_BLOCK_W-1:0] lead = corr_block - block_reg[`CPG_BLOCK_W-1:0];
   wire due = lead[`CPG_BLOCK_W-1] || lead == '0;
   wire followed = channel_reg < NUM_CH && model_valid[channel_reg];
   wire expect_apply = !start_reg && corr_reg[`CPG_CORR_RUN] == run_now && due &&
       (!model_seen[channel_reg][parity] ||
-       corr_reg[`CPG_CORR_SEQ] != model_seq[channel_reg][parity]);
+       corr_reg[`CPG_CORR_SEQ] != model_seq[channel_reg][parity] ||
+       corr_block != model_block[channel_reg][parity]);
   logic seen_end[2];
   logic [`CPG_SEQ_W-1:0] seq_end[2];
+  logic [`CPG_BLOCK_W-1:0] block_end[2];
 
-  assign seen_end[0] = seen_even_end;
-  assign seen_end[1] = seen_odd_end;
-  assign seq_end[0]  = seq_even_end;
-  assign seq_end[1]  = seq_odd_end;
+  assign seen_end[0]  = seen_even_end;
+  assign seen_end[1]  = seen_odd_end;
+  assign seq_end[0]   = seq_even_end;
+  assign seq_end[1]   = seq_odd_end;
+  assign block_end[0] = corr_block_even_end;
+  assign block_end[1] = corr_block_odd_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -578,8 +586,28 @@ module cpg_corr_prep_chk #(
         model_seen[channel_reg][parity] <= !start_reg &&
             (expect_reg || model_seen[channel_reg][parity]);
         model_seen[channel_reg][!parity] <= !start_reg && model_seen[channel_reg][!parity];
-        if (!start_reg && expect_reg) model_seq[channel_reg][parity] <= corr_reg[`CPG_CORR_SEQ];
+        if (!start_reg && expect_reg) begin
+          model_seq[channel_reg][parity]   <= corr_reg[`CPG_CORR_SEQ];
+          model_block[channel_reg][parity] <= corr_block;
+        end
       end
+    end
+  end
+
+  // the word the rules leave for each parity at a write-back
+  bit rule_seen[2];
+  logic [`CPG_SEQ_W-1:0] rule_seq[2];
+  logic [`CPG_BLOCK_W-1:0] rule_block[2];
+  bit written_ok[2];
+
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      rule_seen[q] = (expect_reg && q[0] == parity) || model_seen[channel_reg][q];
+      rule_seq[q] = (expect_reg && q[0] == parity) ? corr_reg[`CPG_CORR_SEQ] :
+          model_seq[channel_reg][q];
+      rule_block[q] = (expect_reg && q[0] == parity) ? corr_block : model_block[channel_reg][q];
+      written_ok[q] = seen_end[q] == rule_seen[q] &&
+          (!rule_seen[q] || (seq_end[q] == rule_seq[q] && block_end[q] == rule_block[q]));
     end
   end
 
@@ -598,13 +626,13 @@ module cpg_corr_prep_chk #(
   corr_only_due :
   assert property (@(posedge clk) disable iff (!rst_n) mac_go && corr_apply |-> due)
   else $error("channel %0d took a correction due at block %0d in block %0d", channel_reg,
-              corr_reg[`CPG_CORR_BLOCK], block_reg[`CPG_BLOCK_W-1:0]);
+              corr_block, block_reg[`CPG_BLOCK_W-1:0]);
 
   corr_own_parity :
   assert property (@(posedge clk) disable iff (!rst_n)
       mac_go && corr_apply |-> corr_reg[`CPG_CORR_BLOCK_LSB] == parity)
   else $error("channel %0d took a correction due at block %0d in block %0d", channel_reg,
-              corr_reg[`CPG_CORR_BLOCK], block_reg[`CPG_BLOCK_W-1:0]);
+              corr_block, block_reg[`CPG_BLOCK_W-1:0]);
 
   corr_not_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) mac_go && start_reg |-> !corr_apply)
@@ -613,20 +641,17 @@ module cpg_corr_prep_chk #(
   corr_once_per_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       mac_go && !start_reg && followed |-> corr_apply == expect_apply)
-  else $error("channel %0d correction seq %0d run %0d: applied %0d, the rules say %0d",
-              channel_reg, corr_reg[`CPG_CORR_SEQ], corr_reg[`CPG_CORR_RUN], corr_apply,
-              expect_apply);
+  else $error("channel %0d correction seq %0d run %0d block %0d: applied %0d, the rules say %0d",
+              channel_reg, corr_reg[`CPG_CORR_SEQ], corr_reg[`CPG_CORR_RUN], corr_block,
+              corr_apply, expect_apply);
 
   corr_written_back :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctxa_write && !start_reg && followed |->
-      seen_end[parity] == (expect_reg || model_seen[channel_reg][parity]) &&
-      (!seen_end[parity] || seq_end[parity] ==
-       (expect_reg ? corr_reg[`CPG_CORR_SEQ] : model_seq[channel_reg][parity])) &&
-      seen_end[!parity] == model_seen[channel_reg][!parity] &&
-      (!seen_end[!parity] || seq_end[!parity] == model_seq[channel_reg][!parity]))
-  else $error("channel %0d stored correction state %0d/%0d %0d/%0d is wrong", channel_reg,
-              seen_even_end, seq_even_end, seen_odd_end, seq_odd_end);
+      written_ok[0] && written_ok[1])
+  else $error("channel %0d stored correction state %0d/%0d/%0d %0d/%0d/%0d is wrong", channel_reg,
+              seen_even_end, seq_even_end, corr_block_even_end, seen_odd_end, seq_odd_end,
+              corr_block_odd_end);
 
   corr_start_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -634,12 +659,14 @@ module cpg_corr_prep_chk #(
   else $error("channel %0d START kept the correction state of the last run", channel_reg);
 
   // Bounded response. Once a lookup has answered a correction of the channel's run
-  // that is due and not applied, at most one block of its parity may end before it is
-  // applied, and that block is the channel's START block. The table is outside the
-  // unit, so we count from the answer, which restarts the count when it changes.
+  // that is due, at most one block of its parity may end before the lane applies it.
+  // The table is outside the unit, so we count from the answer and start again when
+  // it changes. Applied means that we saw the lane decide to apply that answer since
+  // it came, in this run. The SEQ and block the lane stores are not used here.
   localparam [CH_AW-1:0] LAST_CH = NUM_CH - 1;
-  localparam ENTRY_W = 48;
-  wire block_end = plan_valid && plan_take && !halt && channel_reg == LAST_CH;
+  localparam ENTRY_W = `CPG_CORR_BLOCK_LSB + `CPG_BLOCK_W;
+  wire block_done = plan_valid && plan_take && !halt && channel_reg == LAST_CH;
+  wire [ENTRY_W-1:0] answer = corr_reg[ENTRY_W-1:0];
 
   genvar c, p;
   generate
@@ -647,38 +674,61 @@ module cpg_corr_prep_chk #(
       for (p = 0; p < 2; p = p + 1) begin : g_parity
         logic [ENTRY_W-1:0] entry;
         bit entry_valid;
-        bit lane_seen;
-        logic [`CPG_SEQ_W-1:0] lane_seq;
+        bit entry_applied;
+        logic [ENTRY_W-1:0] last_entry;
+        bit last_valid;
         logic [1:0] late_blocks;
 
-        wire here = channel_reg == c && parity == p;
+        wire start_turn = mac_go && channel_reg == c && start_reg;
+        wire answered = mac_go && channel_reg == c && parity == p && !start_reg;
+        wire answer_new = answered && (!entry_valid || answer != entry);
         wire [`CPG_BLOCK_W-1:0] entry_lead = entry[`CPG_CORR_BLOCK] -
             block_reg[`CPG_BLOCK_W-1:0];
         wire entry_due = entry_lead[`CPG_BLOCK_W-1] || entry_lead == '0;
         wire own_run = running[c] && run[c*`CPG_RUN_W+:`CPG_RUN_W] == entry[`CPG_CORR_RUN];
-        wire waiting = entry_valid && own_run && entry_due &&
-            !(lane_seen && lane_seq == entry[`CPG_CORR_SEQ]);
+        wire waiting = entry_valid && own_run && entry_due && !entry_applied;
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            entry_valid <= 1'b0;
-            late_blocks <= 2'd0;
-          end else begin
-            if (ctxa_write && channel_reg == c) begin
-              lane_seen <= seen_end[p];
-              lane_seq  <= seq_end[p];
-            end
-            if (mac_go && here && start_reg) begin
-              late_blocks <= 2'd0;
-            end else if (mac_go && here && (!entry_valid || corr_reg[ENTRY_W-1:0] != entry)) begin
-              entry       <= corr_reg[ENTRY_W-1:0];
+            entry_valid   <= 1'b0;
+            entry_applied <= 1'b0;
+            last_valid    <= 1'b0;
+            late_blocks   <= 2'd0;
+          end else if (start_turn) begin
+            entry_applied <= 1'b0;
+            last_valid    <= 1'b0;
+            late_blocks   <= 2'd0;
+          end else if (answered) begin
+            if (answer_new) begin
+              entry       <= answer;
               entry_valid <= 1'b1;
               late_blocks <= 2'd0;
-            end else if (block_end && block_reg[0] == p) begin
-              late_blocks <= !waiting ? 2'd0 : (late_blocks == 2'd3) ? 2'd3 : late_blocks + 1'b1;
             end
+            entry_applied <= corr_apply || (entry_applied && !answer_new);
+            if (corr_apply) begin
+              last_entry <= answer;
+              last_valid <= 1'b1;
+            end
+          end else if (block_done && parity == p) begin
+            late_blocks <= !waiting ? 2'd0 : (late_blocks == 2'd3) ? 2'd3 : late_blocks + 1'b1;
           end
         end
+
+        // The loop writes each due block of a channel once per run, and the response
+        // above relies on it: an answer that repeats the run and due block of the last
+        // entry applied would be refused with the same SEQ.
+        corr_due_block_new :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            answer_new && last_valid |-> answer[`CPG_CORR_RUN] != last_entry[`CPG_CORR_RUN] ||
+            answer[`CPG_CORR_BLOCK] != last_entry[`CPG_CORR_BLOCK])
+        else
+          $error(
+              "channel %0d correction seq %0d run %0d repeats due block %0d of one applied",
+              c,
+              answer[`CPG_CORR_SEQ],
+              answer[`CPG_CORR_RUN],
+              answer[`CPG_CORR_BLOCK]
+          );
 
         corr_due_applied :
         assert property (@(posedge clk) disable iff (!rst_n) late_blocks <= 2'd1)
