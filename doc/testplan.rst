@@ -2128,24 +2128,31 @@ assertion in the bound checkers, so the simulation tests check it too.
 
    * - ``corr_apply.once``
      - at every decision the lane applies a correction exactly when the rules
-       say (own run, not seen with this sequence number in the block's
-       parity, lookup of the block's parity, due by the signed
-       32-bit test of the due block less the block, not in a START block),
-       the late flag is set when it is late, the seen flags and sequence
-       numbers of both parities written back equal the rule, and a correction is applied at
-       most once per run while the table holds it
+       say (own run; no entry of the block's parity applied in this run yet,
+       or a ``SEQ`` or due block other than those of the last one applied;
+       lookup of the block's parity; due by the signed 32-bit test of the due
+       block less the block; not in a START block), the late flag is set when
+       it is late, the SEEN flag, ``SEQ`` and due block of both parities
+       written back equal the rule, and a table value (``SEQ``, run and due
+       block) is applied at most once per run while the table holds it
      - ``cpg_corr_prep`` with 3 channels, the MAC program cut, lookups,
        commands, table writes, halts and turn timing free after a reset at
        the start, unbounded by induction (depth 24)
    * - ``corr_apply.due``
      - the properties of ``once``, and a due correction is applied at the
-       next block of its parity: at most one such block ends while the followed entry is due, of
-       the channel's run and not applied, counted from its last write or the
-       channel's START (the entry written after the channel's lookup in its
-       due block). The same bound holds counted from the lane's last answer
-       instead of the table, which is the form of the unit checker's
-       ``corr_due_applied``.
-     - the same harness, unbounded by induction (depth 24)
+       next block of its parity: at most one such block ends while the table
+       holds the followed value, due, of the channel's run and not applied
+       since it was written, counted from its last write or the channel's
+       START (the value written after the channel's lookup in its due block).
+       The same bound holds for the value the lane's lookup last answered,
+       counted from that answer, which is the form of the unit checker's
+       ``corr_due_applied``. Applied means that the harness saw the lane
+       decide to apply it. The lane's stored ``SEQ`` and block are not used
+       for this.
+     - the same harness, unbounded by induction (depth 24). The table writes
+       are assumed never to repeat the run and due block of the last entry
+       the lane applied from their parity in the run, which the loop keeps
+       within the 2^32-block limit of the correlator specification.
 
 Mutants M013, M016 and M032 are proved equivalent with eqy by the proofs in
 ``dv/formal/mutants``, which build the mutated copy from the table row.
