@@ -2154,5 +2154,48 @@ assertion in the bound checkers, so the simulation tests check it too.
        the lane applied from their parity in the run, which the loop keeps
        within the 2^32-block limit of the correlator specification.
 
+The bound checker of ``cpg_corr_prep`` keeps the same rule in simulation. Its
+``corr_due_applied`` counts from the lane's last answer, and an answer counts as
+applied once the checker has seen the lane decide to apply it, in the run, since
+the answer came. ``corr_due_block_new`` fails a new answer that repeats the run
+and due block of the last entry applied from its parity, which is the case the
+proof assumes away.
+
+Two faults were planted in copies of ``cpg_corr_prep.v``: a decision that
+compares ``SEQ`` only, as the lane did before it kept the due block, and a
+write-back that keeps the stored due block. With either fault both tasks of
+``corr_apply`` end unproved, because the induction fails and no run from the
+reset to the fault fits in 24 cycles. Bounded runs of the same harness from the
+reset (``abc bmc3``) found the counterexamples below. For the runs marked
+"response only", every assertion but the count of applications and the two
+bounded response properties was removed from a copy of the harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Fault
+     - Run
+     - First failure
+   * - decision on ``SEQ`` only
+     - ``once`` and ``due``
+     - cycle 59, the decision check: a second entry of the block's parity
+       with the same ``SEQ`` and another due block is refused
+   * - decision on ``SEQ`` only
+     - ``due``, response only
+     - cycle 71, ``due_applied_after_write`` (cycle 39 with one channel)
+   * - stored due block kept
+     - ``once`` and ``due``
+     - cycle 27, the write-back check of the due block
+   * - stored due block kept
+     - ``once``, response only
+     - cycle 63, the count: the value is applied a second time
+
+No simulation test has two entries of one parity with the same ``SEQ`` in a
+run, so the first fault passes every ``corr_*`` test, ``top_corr_consecutive_l1``
+and ``top_mbox_seq_wrap_*``, and it is not a row of the mutant table, whose
+rows must fail a simulation test. The second fault fails ``corr_random_1`` and
+``top_corr_consecutive_l1`` at ``corr_written_back``.
+
 Mutants M013, M016 and M032 are proved equivalent with eqy by the proofs in
 ``dv/formal/mutants``, which build the mutated copy from the table row.
