@@ -2245,11 +2245,9 @@ bounded response properties was removed from a copy of the harness.
      - ``once``, response only
      - cycle 63, the count: the value is applied a second time
 
-No simulation test has two entries of one parity with the same ``SEQ`` in a
-run, so the first fault passes every ``corr_*`` test, ``top_corr_consecutive_l1``
-and ``top_mbox_seq_wrap_*``, and it is not a row of the mutant table, whose
-rows must fail a simulation test. The second fault fails ``corr_random_1`` and
-``top_corr_consecutive_l1`` at ``corr_written_back``.
+The first fault is row M049 of the mutant table, which
+``corr_model_correction_seq_parity`` kills. The second fault fails
+``corr_random_1`` and ``top_corr_consecutive_l1`` at ``corr_written_back``.
 
 Mutants M013, M016 and M032 are proved equivalent with eqy by the proofs in
 ``dv/formal/mutants``, which build the mutated copy from the table row.
