@@ -12,6 +12,7 @@ module cpg_bus #(
 ) (
     input clk,
     input rst_n,
+    input port_rst_n,
 
     // register slave
     input  [`CPG_AXIL_ADDR_W-1:0] s_axil_awaddr,
@@ -80,7 +81,7 @@ module cpg_bus #(
 
     // interrupts
     input  [`CPG_IRQ_REG_W-1:0] irq_events,
-    output                  irq,
+    output                      irq,
 
     // DMA read clients
     input  [                `CPG_NUM_RD_CLIENTS-1:0] rd_req_valid,
@@ -407,19 +408,20 @@ module cpg_bus #(
 
   assign rd_data        = {`CPG_NUM_RD_CLIENTS{rd_data_beat}};
 
-  // Valid and ready outputs are gated with rst_n because the core's reset
-  // asserts asynchronously, and nothing may be offered or taken before the
-  // next edge clears the registers.
-  assign s_axil_awready = axil_awready & rst_n;
-  assign s_axil_wready  = axil_wready & rst_n;
-  assign s_axil_bvalid  = axil_bvalid & rst_n;
-  assign s_axil_arready = axil_arready & rst_n;
-  assign s_axil_rvalid  = axil_rvalid & rst_n;
-  assign m_axi_awvalid  = aw_valid & rst_n;
-  assign m_axi_wvalid   = w_valid & rst_n;
-  assign m_axi_bready   = rst_n;
-  assign m_axi_arvalid  = ar_valid & rst_n;
-  assign m_axi_rready   = rst_n;
+  // Valid and ready outputs of the AXI ports are gated with the reset because
+  // the core's reset asserts asynchronously, and nothing may be offered or
+  // taken before the next edge clears the registers. They take port_rst_n,
+  // which equals rst_n on every edge but drives only these gates.
+  assign s_axil_awready = axil_awready & port_rst_n;
+  assign s_axil_wready  = axil_wready & port_rst_n;
+  assign s_axil_bvalid  = axil_bvalid & port_rst_n;
+  assign s_axil_arready = axil_arready & port_rst_n;
+  assign s_axil_rvalid  = axil_rvalid & port_rst_n;
+  assign m_axi_awvalid  = aw_valid & port_rst_n;
+  assign m_axi_wvalid   = w_valid & port_rst_n;
+  assign m_axi_bready   = port_rst_n;
+  assign m_axi_arvalid  = ar_valid & port_rst_n;
+  assign m_axi_rready   = port_rst_n;
   assign skip_req_ready = skip_ready & rst_n;
 
   // fixed burst attributes

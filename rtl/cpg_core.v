@@ -98,13 +98,19 @@ module cpg_core #(
   localparam NT = `CPG_MAX_TARGETS;
 
   // reset release
+  // The gates that hold the chip's AXI valids and readies low in reset take
+  // port_rst_n, a copy of the core reset that drives nothing else, so their
+  // timing does not hang on the buffer tree of the core reset.
   wire core_rst_n;
+  wire port_rst_n;
   wire fe_core_rst_n;
 
-  cpg_reset_sync u_core_reset_sync (
+  cpg_reset_sync #(
+      .OUTPUTS(2)
+  ) u_core_reset_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
-      .rst_n_out(core_rst_n)
+      .rst_n_out({port_rst_n, core_rst_n})
   );
 
   cpg_reset_sync u_fe_reset_sync (
@@ -324,6 +330,7 @@ module cpg_core #(
   ) u_bus (
       .clk             (clk),
       .rst_n           (core_rst_n),
+      .port_rst_n      (port_rst_n),
       .s_axil_awaddr   (s_axil_awaddr),
       .s_axil_awprot   (s_axil_awprot),
       .s_axil_awvalid  (s_axil_awvalid),

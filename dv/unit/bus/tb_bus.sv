@@ -177,6 +177,7 @@ module tb_bus #(
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
+      .port_rst_n      (rst_n),
       .s_axil_awaddr   (s_awaddr),
       .s_axil_awprot   (3'b000),
       .s_axil_awvalid  (s_awvalid),
