@@ -93,6 +93,11 @@ FIFO resets as one unit. A core reset keeps receiver time, because the count
 lives in the front end. A front-end reset restarts the count and becomes a time
 break that stops every channel and search.
 
+The core reset synchronizer has two last stages side by side. One drives the
+reset of the whole core. The other drives only the gates that hold the chip's
+AXI valids and readies low while the reset is asserted, so those outputs,
+which keep 30% of the period, see a small net with a timing of its own.
+
 Samples and blocks
 ------------------
 

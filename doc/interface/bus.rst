@@ -18,6 +18,13 @@ Everything runs on ``clk`` and is reset by ``rst_n``, which is synchronous to
 ``clk`` inside the core. The bus has the same ports in both builds. The build
 parameter only changes the ring count and the measurement record size.
 
+The gates that hold the AXI valids and readies low in reset take
+``port_rst_n`` instead of ``rst_n``. The core's reset synchronizer drives it
+from a flop of its own beside the one that drives ``rst_n``, so the two are
+equal at every moment, but ``port_rst_n`` reaches only these ten gates. The
+chip outputs keep 30% of the period, and this way their timing does not
+depend on the buffer tree of a reset that reaches every register of the core.
+
 Register map
 ------------
 
