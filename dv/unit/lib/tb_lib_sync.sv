@@ -24,6 +24,8 @@ module tb_lib_sync;
   reg            rst_n_in;
   wire           rst_n_out2;
   wire           rst_n_out3;
+  wire     [1:0] rst_n_copies2;
+  wire     [2:0] rst_n_copies3;
   integer        release_edges;
 
   // Clock gate
@@ -69,6 +71,24 @@ module tb_lib_sync;
       .clk      (clk),
       .rst_n_in (rst_n_in),
       .rst_n_out(rst_n_out3)
+  );
+
+  cpg_reset_sync #(
+      .STAGES (2),
+      .OUTPUTS(2)
+  ) u_reset_sync2_copies (
+      .clk      (clk),
+      .rst_n_in (rst_n_in),
+      .rst_n_out(rst_n_copies2)
+  );
+
+  cpg_reset_sync #(
+      .STAGES (3),
+      .OUTPUTS(3)
+  ) u_reset_sync3_copies (
+      .clk      (clk),
+      .rst_n_in (rst_n_in),
+      .rst_n_out(rst_n_copies3)
   );
 
   cpg_clock_gate u_clock_gate (
@@ -123,6 +143,12 @@ module tb_lib_sync;
       if (rst_n_out3 !== (release_edges >= 3)) begin
         fail($sformatf("3-stage reset sync %b after %0d edges", rst_n_out3, release_edges));
       end
+      if (rst_n_copies2 !== {2{release_edges >= 2}}) begin
+        fail($sformatf("2-stage outputs %b after %0d edges", rst_n_copies2, release_edges));
+      end
+      if (rst_n_copies3 !== {3{release_edges >= 3}}) begin
+        fail($sformatf("3-stage outputs %b after %0d edges", rst_n_copies3, release_edges));
+      end
       release_edges = release_edges + 1;
     end
   end
@@ -133,6 +159,17 @@ module tb_lib_sync;
     #0.001;
     if (rst_n_out2 !== 1'b0 || rst_n_out3 !== 1'b0) begin
       fail("reset sync output not low right after the input fell");
+    end
+    if (rst_n_copies2 !== 2'b00 || rst_n_copies3 !== 3'b000) begin
+      fail($sformatf("copies %b and %b not low after the fall", rst_n_copies2, rst_n_copies3));
+    end
+  end
+
+  // Copies agree with output 0 after every change, between edges too
+  always @(rst_n_copies2 or rst_n_copies3) begin
+    #0.001;
+    if (rst_n_copies2 !== {2{rst_n_copies2[0]}} || rst_n_copies3 !== {3{rst_n_copies3[0]}}) begin
+      fail($sformatf("reset sync copies disagree: %b and %b", rst_n_copies2, rst_n_copies3));
     end
   end
 
