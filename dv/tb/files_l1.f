@@ -19,6 +19,7 @@
 ../checkers/cpg_loop_chk.sv
 ../checkers/cpg_meas_chk.sv
 ../checkers/cpg_pred_chk.sv
+../checkers/cpg_reset_sync_chk.sv
 ../checkers/cpg_time_chk.sv
 cpg_tb_axil_master.sv
 cpg_tb_axi_mem.sv

@@ -19,5 +19,6 @@
 ../checkers/cpg_loop_chk.sv
 ../checkers/cpg_meas_chk.sv
 ../checkers/cpg_pred_chk.sv
+../checkers/cpg_reset_sync_chk.sv
 ../checkers/cpg_time_chk.sv
 tb_reset_x.sv

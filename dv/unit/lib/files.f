@@ -8,6 +8,7 @@
 ../../../rtl/cpg_fifo_async.v
 ../../checkers/cpg_fifo_async_chk.sv
 ../../checkers/cpg_fifo_sync_chk.sv
+../../checkers/cpg_reset_sync_chk.sv
 lib_fifo_sync_agent.sv
 lib_ram_agent.sv
 tb_lib_fifo_async.sv
