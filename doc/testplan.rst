@@ -77,6 +77,47 @@ of edges the top-level reset synchronizers add in front of them is set with
 ``+reset_sync_edges=N``. It is 0 by default, which reads the two rules as if
 they applied at the top-level pins.
 
+The core reset synchronizer has a second output, a copy of its last stage that
+drives only the reset gates of the AXI valids and readies. A copy must equal
+output 0 at every moment: it goes low as soon as ``rst_n`` falls and is
+released on the same edge. ``lib_sync`` runs two instances with copies (2
+stages with 2 outputs, 3 stages with 3 outputs) next to the single-output ones,
+and its input changes at random points between edges. Every output bit must be
+released after exactly the stage count of edges and be low 1 ps after the input
+falls, and all outputs of an instance must agree 1 ps after any of them
+changes.
+
+The bound checker ``cpg_reset_sync_chk`` runs in the lib unit tests and in
+every top-level run, the reset-x runs included. The netlist runs carry no
+checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule, sampled on each rising edge
+   * - ``copies_match_output``
+     - every output equals output 0 (case equality)
+   * - ``outputs_low_in_reset``
+     - every output is low when the input was low on this edge and the one
+       before
+
+Both are written so that a run from unknown values does not fail before the
+flops have been cleared. The reset-x runs start with ``rst_n`` already low, so
+there is no fall, and the flops stay x until the first edge clears them. The
+case equality accepts outputs that are all x on that edge, and the second rule
+waits for a second low edge. The random-start runs drop ``rst_n`` at time 0,
+before the first edge, so the flops are clear by then.
+
+Mutants M050 to M052 plant faults in the copies (the asynchronous clear dropped,
+cleared to 1, loaded with a constant 1), and ``lib_sync`` kills each. M053
+drops the reset gate of ``m_axi_awvalid`` in ``cpg_bus``, which ``bus_reset``
+kills at the AXI checker's ``quiet_in_reset``. Putting ``rst_n`` back in place
+of the copy in a gate is not a fault the tests can see, because the two are
+equal on every edge and at every moment, in the top-level and bus unit tests
+alike (it passed ``bus_reset`` and ``top_resets_l1``).
+
 Tests
 -----
 
@@ -2069,6 +2110,13 @@ assertion in the bound checkers, so the simulation tests check it too.
      - count equals writes less reads, never above the depth, flags agree; a
        chosen write leaves once, in its place, with its data
      - depths 4, 3 and 2, unbounded
+   * - ``reset_sync``
+     - the checker's ``copies_match_output`` and ``outputs_low_in_reset``, on
+       the values just before each rising edge
+     - 2 and 3 stages with 2 and 3 outputs, unbounded. The clock and
+       ``rst_n_in`` are free at every time step (clk2fflogic), so the input
+       can fall or pulse low between edges. The power-on reset is held over
+       the first edge.
    * - ``fifo_async.order``
      - level at most the depth, no read when empty, no write when full, a
        chosen write read once in its place with its data, so the sample count
@@ -2251,3 +2299,14 @@ The first fault is row M049 of the mutant table, which
 
 Mutants M013, M016 and M032 are proved equivalent with eqy by the proofs in
 ``dv/formal/mutants``, which build the mutated copy from the table row.
+
+Four faults were planted in copies of ``cpg_reset_sync.v``, and each fails
+``reset_sync.s2o2`` and ``reset_sync.s3o3``: copies cleared only at an edge,
+cleared to 1, loaded with a constant 1, and loaded from the last stage instead
+of the one before it. With the copy check taken out of a copy of the harness,
+copies cleared to 1 still fail ``outputs_low_in_reset``. A cover run of the
+harness (``smtbmc``, depth 30, both tasks) reached an edge with the input low
+on it and the edge before, an edge with every output high, and a fall of the
+input while ``clk`` stayed low after a falling edge at which the input and
+every output were high, with every output low at once. The last one is
+unreachable with the copies cleared only at an edge.
