@@ -3,7 +3,8 @@
 // Every register starts at x. We hold both resets, release them, and then
 // expect every handshake and event output of the top to be known on each core
 // clock edge for a while, with the inputs held idle. Data outputs may stay x
-// while their valid is low, so they are only counted.
+// while their valid is low, so they are only counted. While rst_n is still
+// low, the AXI valid and ready outputs must already be 0.
 `timescale 1ns / 1ps
 `include "cpg_defs.vh"
 
@@ -175,6 +176,54 @@ module tb_reset_x;
   integer control_faults = 0;
   integer data_cycles = 0;
 
+  // AXI valid and ready outputs held at 0 in reset
+  localparam integer HANDSHAKE_COUNT = 10;
+
+  wire [HANDSHAKE_COUNT-1:0] handshake = control[HANDSHAKE_COUNT-1:0];
+  integer reset_checks = 0;
+  integer reset_faults = 0;
+  integer reset_index;
+
+  function automatic string handshake_name(input integer index);
+    case (index)
+      0: return "m_axi_rready";
+      1: return "m_axi_arvalid";
+      2: return "m_axi_bready";
+      3: return "m_axi_wvalid";
+      4: return "m_axi_awvalid";
+      5: return "s_axil_rvalid";
+      6: return "s_axil_arready";
+      7: return "s_axil_bvalid";
+      8: return "s_axil_wready";
+      default: return "s_axil_awready";
+    endcase
+  endfunction
+
+  // rst_n is low from time 0 and never falls, so the asynchronous assertion
+  // has no edge to act on and the outputs may stay unknown until the first
+  // rising edge of clk has cleared the reset synchronizer. From the falling
+  // edge after it they must be exactly 0 on every edge and every change
+  // until the release.
+  initial begin
+    @(posedge clk);
+    @(negedge clk);
+    while (rst_n === 1'b0) begin
+      reset_checks = reset_checks + 1;
+      if (handshake !== {HANDSHAKE_COUNT{1'b0}}) begin
+        if (reset_faults < 10) begin
+          for (reset_index = 0; reset_index < HANDSHAKE_COUNT; reset_index = reset_index + 1) begin
+            if (handshake[reset_index] !== 1'b0) begin
+              $display("%s is %b in reset at %0.3f ns", handshake_name(reset_index),
+                       handshake[reset_index], $realtime);
+            end
+          end
+        end
+        reset_faults = reset_faults + 1;
+      end
+      @(clk or handshake);
+    end
+  end
+
   initial begin
     repeat (RESET_CYCLES) @(posedge clk);
     @(negedge clk);
@@ -201,14 +250,18 @@ module tb_reset_x;
       end
     end
 
+    $display("reset checks %0d, with an AXI valid or ready output not 0 %0d", reset_checks,
+             reset_faults);
     $display("cycles checked %0d, cycles with an unknown control output %0d", CHECK_CYCLES,
              control_faults);
     $display("cycles with an unknown data output %0d (not a fault while its valid is low)",
              data_cycles);
-    if (control_faults == 0) begin
+    if (reset_checks == 0) $error("no check of the AXI outputs in reset");
+    if (reset_faults != 0) $error("AXI valid or ready outputs not 0 in reset");
+    if (control_faults != 0) $error("control outputs unknown after reset");
+    if (control_faults == 0 && reset_faults == 0 && reset_checks != 0) begin
       $display("RESULT: PASS");
     end else begin
-      $error("control outputs unknown after reset");
       $display("RESULT: FAIL");
     end
     $finish;

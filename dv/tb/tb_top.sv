@@ -312,11 +312,15 @@ module tb_top;
     $error("%s", message);
   endtask
 
+  `include "tb_top_reset_pins.svh"
+
   function automatic integer total_errors();
     return errors + u_axil.errors + u_mem.errors + u_l1.errors + u_l5.errors;
   endfunction
 
   task automatic finish;
+    if (reset_falls_checked == 0) fail("the reset pin monitor saw no fall of rst_n");
+    $display("%t %s", $realtime, reset_pin_summary());
     if (total_errors() == 0) begin
       $display("%t %s: %0d core cycles, %0d register accesses", $realtime, test_name, core_cycles,
                u_axil.reads + u_axil.writes);
