@@ -43,6 +43,26 @@ sit these models:
        WLAST), at most four bursts outstanding each way, stable payloads, and
        no valid during reset. ``+mem_read_latency=N`` delays the first beat of
        every read burst to ``N`` cycles after its AR handshake.
+   * - reset pin monitor
+     - ``tb_top_reset_pins.svh``
+     - checks at the pins that the ten AXI valid and ready outputs
+       (``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+       ``s_axil_arready``, ``s_axil_rvalid``, ``m_axi_awvalid``,
+       ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``,
+       ``m_axi_rready``) are 0 from the fall of ``rst_n`` until the units' own
+       reset is released. With ``+reset_sync_edges=N`` that happens on edge
+       ``N - 1``, counting from edge 0 (the first rising edge of ``clk`` that
+       samples ``rst_n`` high). Each check runs 1 ps after its event, which is
+       the fall itself, every edge of ``clk`` or any change of the ten outputs.
+       The first fault of each output in a reset fails the run with the
+       output, the time and the core cycle. Every run prints how many falls
+       were checked and how many faults were seen, and a run in which
+       ``rst_n`` never fell fails.
+
+The interface specification says that the master holds ``RREADY`` and
+``BREADY`` high out of reset, but not on which edge they rise. The monitor
+therefore only checks that they are still low up to the units' release, and the
+memory model that they are high 300 cycles after it.
 
 ``clk`` runs at 360 MHz and ``fe_clk`` at 40.92 MHz with a random phase. A
 watchdog ends a run after ``+max_cycles`` core cycles (2,000,000 by default).
@@ -66,6 +86,14 @@ start high and fall at time 0, so that the design's asynchronous reset
 assertion sees an edge. ``top_reset_x_l1`` and ``top_reset_x_l1l5`` start
 each top from unknown values in four states, hold both resets, and expect every
 handshake and event output known on each of 400 core cycles after reset.
+While ``rst_n`` is held low, they also expect the ten AXI valid and ready
+outputs to be exactly 0 on every edge of ``clk`` and every change of those
+outputs, from the falling edge after the first rising edge on. They may be
+unknown before it, because ``rst_n`` is low from time 0 and the asynchronous
+assertion sees no fall. Each fault is counted, the first ten are printed, and
+any fault fails the test. ``pps`` and ``irq`` are left out of this rule,
+because the interface specification does not require them low from the first
+cycle of a reset.
 
 Reset synchronizers
 ~~~~~~~~~~~~~~~~~~~
