@@ -48,6 +48,13 @@ function automatic bit reset_window_at(input realtime moment);
   return reset_window_start <= moment && (reset_window_open || reset_window_end > moment);
 endfunction
 
+// Outside a window an edge or a change needs no delayed check, which keeps
+// the monitor cheap in long runs. A fall in the same time step is checked by
+// the fall itself.
+function automatic bit reset_window_closed_now();
+  return !reset_window_open && reset_window_end <= $realtime;
+endfunction
+
 // Only the first fault of each pin in a window is reported, the rest are counted
 task automatic check_reset_pins(input realtime moment, input string event_name);
   string pin;
@@ -106,16 +113,20 @@ always @(posedge clk or negedge clk) begin : reset_pin_edges
   bit rising;
   moment = $realtime;
   rising = clk;
-  #(RESET_PIN_DELAY_NS);
-  if (reset_window_at(moment))
-    check_reset_pins(moment, rising ? "a rising edge of clk" : "a falling edge of clk");
+  if (!reset_window_closed_now()) begin
+    #(RESET_PIN_DELAY_NS);
+    if (reset_window_at(moment))
+      check_reset_pins(moment, rising ? "a rising edge of clk" : "a falling edge of clk");
+  end
 end
 
 always @(reset_pins) begin : reset_pin_changes
   realtime moment;
   moment = $realtime;
-  #(RESET_PIN_DELAY_NS);
-  if (reset_window_at(moment)) check_reset_pins(moment, "a change of the AXI pins");
+  if (!reset_window_closed_now()) begin
+    #(RESET_PIN_DELAY_NS);
+    if (reset_window_at(moment)) check_reset_pins(moment, "a change of the AXI pins");
+  end
 end
 
 function automatic string reset_pin_summary();
