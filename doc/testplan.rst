@@ -141,7 +141,9 @@ before the first edge, so the flops are clear by then.
 Mutants M050 to M052 plant faults in the copies (the asynchronous clear dropped,
 cleared to 1, loaded with a constant 1), and ``lib_sync`` kills each. M053
 drops the reset gate of ``m_axi_awvalid`` in ``cpg_bus``, which ``bus_reset``
-kills at the AXI checker's ``quiet_in_reset``. Putting ``rst_n`` back in place
+kills at the AXI checker's ``quiet_in_reset``. M054 holds ``m_axi_bready``
+high in reset, which no checker inside the design sees, and the reset pin
+monitor of ``top_resets_l1`` kills it at the power-on fall of ``rst_n``. Putting ``rst_n`` back in place
 of the copy in a gate is not a fault the tests can see, because the two are
 equal on every edge and at every moment, in the top-level and bus unit tests
 alike (it passed ``bus_reset`` and ``top_resets_l1``).
