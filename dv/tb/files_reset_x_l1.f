@@ -1,4 +1,5 @@
 +incdir+../../rtl
++incdir+.
 -F ../../rtl/cpg_l1.f
 ../checkers/cpg_acq_chk.sv
 ../checkers/cpg_axi_chk.sv

@@ -1,5 +1,6 @@
 +define+CPG_L1L5
 +incdir+../../rtl
++incdir+.
 -F ../../rtl/cpg_l1l5.f
 ../checkers/cpg_acq_chk.sv
 ../checkers/cpg_axi_chk.sv

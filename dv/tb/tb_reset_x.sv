@@ -184,20 +184,7 @@ module tb_reset_x;
   integer reset_faults = 0;
   integer reset_index;
 
-  function automatic string handshake_name(input integer index);
-    case (index)
-      0: return "m_axi_rready";
-      1: return "m_axi_arvalid";
-      2: return "m_axi_bready";
-      3: return "m_axi_wvalid";
-      4: return "m_axi_awvalid";
-      5: return "s_axil_rvalid";
-      6: return "s_axil_arready";
-      7: return "s_axil_bvalid";
-      8: return "s_axil_wready";
-      default: return "s_axil_awready";
-    endcase
-  endfunction
+  `include "tb_reset_pin_names.svh"
 
   // rst_n is low from time 0 and never falls, so the asynchronous assertion
   // has no edge to act on and the outputs may stay unknown until the first
@@ -213,7 +200,7 @@ module tb_reset_x;
         if (reset_faults < 10) begin
           for (reset_index = 0; reset_index < HANDSHAKE_COUNT; reset_index = reset_index + 1) begin
             if (handshake[reset_index] !== 1'b0) begin
-              $display("%s is %b in reset at %0.3f ns", handshake_name(reset_index),
+              $display("%s is %b in reset at %0.3f ns", reset_pin_name(reset_index),
                        handshake[reset_index], $realtime);
             end
           end

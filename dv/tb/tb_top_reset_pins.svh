@@ -16,20 +16,7 @@ wire [RESET_PIN_COUNT-1:0] reset_pins = {
   m_axi_rready
 };
 
-function automatic string reset_pin_name(input integer index);
-  case (index)
-    0: return "m_axi_rready";
-    1: return "m_axi_arvalid";
-    2: return "m_axi_bready";
-    3: return "m_axi_wvalid";
-    4: return "m_axi_awvalid";
-    5: return "s_axil_rvalid";
-    6: return "s_axil_arready";
-    7: return "s_axil_bvalid";
-    8: return "s_axil_wready";
-    default: return "s_axil_awready";
-  endcase
-endfunction
+`include "tb_reset_pin_names.svh"
 
 // The window opens when rst_n falls and closes on the rising edge after which
 // the units' own reset is released, which is edge reset_sync_edges - 1 counted
