@@ -98,9 +98,6 @@ module cpg_core #(
   localparam NT = `CPG_MAX_TARGETS;
 
   // reset release
-  // The gates that hold the chip's AXI valids and readies low in reset take
-  // port_rst_n, a copy of the core reset that drives nothing else, so their
-  // timing does not hang on the buffer tree of the core reset.
   wire core_rst_n;
   wire port_rst_n;
   wire fe_core_rst_n;
