@@ -1,4 +1,6 @@
-// Names of the ten AXI valid and ready pins held low in reset, bit 0 first
+// The ten AXI valid and ready pins held low in reset, and their names from bit 0
+localparam integer RESET_PIN_COUNT = 10;
+
 function automatic string reset_pin_name(input integer index);
   case (index)
     0: return "m_axi_rready";

@@ -177,14 +177,12 @@ module tb_reset_x;
   integer data_cycles = 0;
 
   // AXI valid and ready outputs held at 0 in reset
-  localparam integer HANDSHAKE_COUNT = 10;
+  `include "tb_reset_pin_names.svh"
 
-  wire [HANDSHAKE_COUNT-1:0] handshake = control[HANDSHAKE_COUNT-1:0];
+  wire [RESET_PIN_COUNT-1:0] handshake = control[RESET_PIN_COUNT-1:0];
   integer reset_checks = 0;
   integer reset_faults = 0;
   integer reset_index;
-
-  `include "tb_reset_pin_names.svh"
 
   // rst_n is low from time 0 and never falls, so the asynchronous assertion
   // has no edge to act on and the outputs may stay unknown until the first
@@ -196,9 +194,9 @@ module tb_reset_x;
     @(negedge clk);
     while (rst_n === 1'b0) begin
       reset_checks = reset_checks + 1;
-      if (handshake !== {HANDSHAKE_COUNT{1'b0}}) begin
+      if (handshake !== {RESET_PIN_COUNT{1'b0}}) begin
         if (reset_faults < 10) begin
-          for (reset_index = 0; reset_index < HANDSHAKE_COUNT; reset_index = reset_index + 1) begin
+          for (reset_index = 0; reset_index < RESET_PIN_COUNT; reset_index = reset_index + 1) begin
             if (handshake[reset_index] !== 1'b0) begin
               $display("%s is %b in reset at %0.3f ns", reset_pin_name(reset_index),
                        handshake[reset_index], $realtime);

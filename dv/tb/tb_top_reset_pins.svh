@@ -1,6 +1,7 @@
 // AXI valid and ready pins in core reset, included inside tb_top
 
-localparam integer RESET_PIN_COUNT = 10;
+`include "tb_reset_pin_names.svh"
+
 localparam realtime RESET_PIN_DELAY_NS = 0.001;
 
 wire [RESET_PIN_COUNT-1:0] reset_pins = {
@@ -15,8 +16,6 @@ wire [RESET_PIN_COUNT-1:0] reset_pins = {
   m_axi_arvalid,
   m_axi_rready
 };
-
-`include "tb_reset_pin_names.svh"
 
 // The window opens when rst_n falls and closes on the rising edge after which
 // the units' own reset is released, which is edge reset_sync_edges - 1 counted
